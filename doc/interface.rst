@@ -1,0 +1,600 @@
+Interface specification
+=======================
+
+This is what the block shows at its ports and registers. It is the
+reference for the testbench and the transaction-level model, and it covers
+both variants unless a section says otherwise. The algorithms behind the
+data path are in the algorithm notes (``doc/algorithms``).
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``VARIANT``
+     - 0 (S), 1 (A)
+     - S drives the DCO word and samples on the recovered clock. A
+       interpolates a fixed-rate ADC.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - core
+     - Core clock, one word per rising edge.
+   * - ``rst_n``
+     - in
+     - 1
+     - core
+     - Core reset, active low, asynchronous assert, released through a
+       two-flop reset synchronizer.
+   * - ``pclk``
+     - in
+     - 1
+     - APB
+     - APB clock, asynchronous to ``clk``.
+   * - ``presetn``
+     - in
+     - 1
+     - APB
+     - APB reset, active low, asynchronous assert, released through a
+       two-flop reset synchronizer.
+   * - ``paddr``
+     - in
+     - 12
+     - APB
+     - Byte address. Bits [1:0] must be zero.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB
+     - Write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB
+     - Byte strobes. A byte whose strobe is low is not written.
+   * - ``pprot``
+     - in
+     - 3
+     - APB
+     - Ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - APB
+     - Read data, valid with ``pready`` on a read without ``pslverr``.
+       Zero otherwise.
+   * - ``pready``
+     - out
+     - 1
+     - APB
+     - Transfer complete. The bridge always inserts wait states.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB
+     - Transfer failed and had no effect. Valid with ``pready``.
+   * - ``adc_data``
+     - in
+     - 28
+     - core
+     - Four two's complement 7-bit samples, lane 0 (earliest) in [6:0].
+   * - ``adc_en``
+     - out
+     - 1
+     - core
+     - High while the block captures words. Registered.
+   * - ``dco_word``
+     - out
+     - 14
+     - core
+     - DCO control word, registered. Holds ``DCO_INIT`` while disabled and
+       its reset value in variant A.
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - core
+     - AXI4-Stream master.
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - core
+     - AXI4-Stream master.
+   * - ``m_axis_tdata``
+     - out
+     - 8
+     - core
+     - Four NRZI bits in [3:0], bit 0 earliest. Bits [7:4] are zero.
+   * - ``m_axis_tuser``
+     - out
+     - 12
+     - core
+     - Sideband, see below.
+   * - ``irq``
+     - out
+     - 1
+     - core
+     - Level interrupt, active high, ``|(INT_STATUS & INT_ENABLE)``,
+       registered.
+
+Beat sideband
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - [0]
+     - DEFECT
+     - The word whose bits this beat carries was in a detected defect.
+   * - [1]
+     - NOLOCK
+     - Phase lock was low when the beat entered ``ag_out``.
+   * - [2]
+     - GAP
+     - One or more beats were dropped just before this one.
+   * - [3]
+     - COMMIT
+     - This beat carries the marked word of a commit, or it is the first
+       beat presented after a dropped marked beat.
+   * - [11:4]
+     - COUNT
+     - Number of beats dropped just before this one, saturating at 255.
+       Zero when GAP is low.
+
+Runs
+----
+
+A run is the time between setting and clearing CTRL.ENABLE.
+
+- ``adc_en`` is the ENABLE bit itself. It rises at the clock edge that
+  performs the write.
+- The block captures ``adc_data`` at every rising edge of ``clk`` at which
+  ``adc_en`` is already high. Word 0 of a run is the word captured at the
+  first edge after the one that raised ``adc_en``. The ADC must present a
+  valid word by then.
+- The word counter (WORD_COUNT) counts the words captured in the current
+  run. Word *n* is the word captured when the counter read *n*.
+- In variant S the beat that carries word *n* is presented on ``m_axis``
+  from the edge ``AG_LAT_S`` cycles after the edge that captured word *n*
+  (26 cycles, the sum of the unit latencies in the shared definitions).
+  This holds for every beat of every run, except a beat that is still
+  held from an earlier stall.
+- Clearing ENABLE is a synchronous clear of the data path at the edge that
+  performs the write. ``adc_en`` falls at that edge, no word is captured at
+  it, and every word in flight is discarded. The last beat of a run is the
+  beat presented in the cycle before that edge. If it has not been accepted
+  it stays presented, unchanged, until it is accepted, and beats of a new
+  run queue behind it as in any stall.
+- A new run starts with every unit in its reset state and every shadowed
+  group at its committed value. Nothing of an earlier run reaches a later
+  one.
+
+Bits of a beat
+~~~~~~~~~~~~~~
+
+The beat that carries word *n* holds four consecutive NRZI bits, earliest
+in bit 0. They are the bits of channel instants 4n-D to 4n-D+3, where the
+bit offset D is fixed by the equalizer's centre tap and the target's
+centre and is stated in the detector notes. The first bits of a run therefore depend on the
+initial state of the detector, which the algorithm notes define. NRZI bit
+*k* is the exclusive OR of the NRZ decisions *k* and *k-1*. The NRZ
+decision before the first of a run is zero.
+
+Output drop policy
+------------------
+
+The channel cannot stop, so ``ag_out`` drops beats that do not fit.
+
+- Variant S. One beat reaches ``ag_out`` every cycle. A presented beat that
+  is not accepted is held. Every beat that arrives while a beat is held is
+  dropped and counted. The first beat presented after the held one is
+  accepted is the beat arriving in that cycle, on the fixed schedule, with
+  GAP set and COUNT giving the number dropped.
+- Variant A. ``ag_out`` has a FIFO of ``AG_OUT_FIFO_DEPTH`` beats behind
+  the presented beat and drops only when it is full.
+- A beat presented after a drop carries GAP and COUNT, and CNT_DROP counts
+  every dropped beat. The COMMIT flag of a dropped beat moves to the next
+  presented beat. DEFECT and NOLOCK of a dropped beat are lost.
+- AXI4-Stream rules hold at all times. Once ``m_axis_tvalid`` is high,
+  neither it nor ``tdata`` or ``tuser`` changes until ``m_axis_tready`` is
+  seen high, across a disable and a new enable. Only ``rst_n`` may drop
+  ``m_axis_tvalid`` without a handshake.
+
+The run-length rule (no NRZI ``11`` inside a beat or across two beats)
+holds between consecutive presented beats unless the later one has GAP set.
+
+DCO model (variant S)
+---------------------
+
+The DCO runs at 640 MHz plus 64 kHz per code, so code 2500 is 0.8 GHz,
+code 15000 is 1.6 GHz and code 16383 is 1.6885 GHz. Its period in
+femtoseconds is the integer::
+
+   period_fs = (15625000000 + (10000 + code) / 2) / (10000 + code)
+
+with integer division. The core clock is the DCO divided by four. The
+testbench DCO applies a new ``dco_word`` to the sample instants from the
+``AG_LAT_DCO``-th core clock edge after the edge at which the word changed
+(two edges). The loop clamps the word to [DCO_MIN, DCO_MAX], whose defaults
+(0.76 GHz and 1.68 GHz) lie 5% outside the 0.8 to 1.6 GHz range.
+
+Registers
+---------
+
+Every register is 32 bits wide and word aligned. Bits not listed read zero
+and ignore writes. Classes:
+
+- *static*: writable only while CTRL.ENABLE is low. A write while enabled
+  returns ``pslverr`` and changes nothing.
+- *shadow*: written to the shadow bank at any time except while a commit is
+  pending. A COMMIT moves the masked groups to the units.
+- *command*: a write acts at once.
+- *status*: read only. A write returns ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Class
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - status
+     - RO
+     - 0x41475052
+     - "AGPR"
+   * - 0x004
+     - VERSION
+     - status
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - HWCFG
+     - status
+     - RO
+     - variant
+     - [0] VARIANT (1 for A), [11:8] lanes (4), [19:12] taps (11),
+       [27:20] levels (16)
+   * - 0x010
+     - CTRL
+     - command
+     - RW
+     - 0
+     - [0] ENABLE
+   * - 0x014
+     - COMMIT
+     - command
+     - WO
+     - 0
+     - [3:0] MASK: bit 0 coefficients, bit 1 levels, bit 2 loop gains,
+       bit 3 adaptation. Reads zero.
+   * - 0x018
+     - COMMIT_STATUS
+     - status
+     - RO
+     - 0
+     - [0] PENDING, [7:4] MASK of the latest commit
+   * - 0x01C
+     - COMMIT_WORD
+     - status
+     - RO
+     - 0
+     - Word counter value of the latest marked word
+   * - 0x020
+     - WORD_COUNT
+     - status
+     - RO
+     - 0
+     - Words captured in the current or latest run
+   * - 0x030
+     - STATUS
+     - status
+     - RO
+     - 0
+     - [0] FREQ_LOCK, [1] PHASE_LOCK, [2] DEFECT, [3] ENABLED
+   * - 0x034
+     - STICKY
+     - command
+     - W1C
+     - 0
+     - [0] DCO_MIN, [1] DCO_MAX: the loop has clamped the word
+   * - 0x040
+     - INT_STATUS
+     - command
+     - W1C
+     - 0
+     - [0] LOCK (PHASE_LOCK changed), [1] DEFECT_START, [2] DEFECT_END,
+       [3] DROP, [4] COMMIT (a commit completed)
+   * - 0x044
+     - INT_ENABLE
+     - command
+     - RW
+     - 0
+     - Same bits as INT_STATUS
+   * - 0x050
+     - CNT_DROP
+     - status
+     - RO
+     - 0
+     - Dropped beats, saturating
+   * - 0x054
+     - CNT_DEFECT
+     - status
+     - RO
+     - 0
+     - Defect entries, saturating
+   * - 0x058
+     - CNT_REPAIR
+     - status
+     - RO
+     - 0
+     - Run-length repairs, saturating
+   * - 0x05C
+     - CNT_CLEAR
+     - command
+     - WO
+     - 0
+     - [0] CNT_DROP, [1] CNT_DEFECT, [2] CNT_REPAIR. Reads zero.
+   * - 0x100
+     - TARGET
+     - static
+     - RW
+     - 0x12221
+     - PR target taps a to e, unsigned 4-bit, a in [3:0], e in [19:16]
+   * - 0x104
+     - DCO_INIT
+     - static
+     - RW
+     - 15000
+     - [13:0] DCO word at the start of a run and while disabled
+   * - 0x108
+     - DCO_MIN
+     - static
+     - RW
+     - 1875
+     - [13:0] lower clamp
+   * - 0x10C
+     - DCO_MAX
+     - static
+     - RW
+     - 16250
+     - [13:0] upper clamp
+   * - 0x110
+     - DEFECT_LEVEL
+     - static
+     - RW
+     - 0x3020
+     - [7:0] ENTER, [15:8] LEAVE envelope thresholds
+   * - 0x114
+     - DEFECT_TIME
+     - static
+     - RW
+     - 0x00400008
+     - [15:0] ENTER words, [31:16] HOLDOFF words
+   * - 0x118
+     - LOCK_CFG
+     - static
+     - RW
+     - see notes
+     - Lock detector thresholds, fields in the timing recovery notes
+   * - 0x11C
+     - LOCK_TIME
+     - static
+     - RW
+     - see notes
+     - Lock detector windows, fields in the timing recovery notes
+   * - 0x120
+     - NCO_INIT
+     - static
+     - RW
+     - 0x4000
+     - [15:0] NCO step at the start of a run, unsigned Q2.14 ADC samples
+       (variant A, no effect in S)
+   * - 0x124
+     - NCO_MAX
+     - static
+     - RW
+     - 0x8800
+     - [15:0] maximum NCO spacing, unsigned Q2.14 (variant A)
+   * - 0x128
+     - PREFILTER
+     - static
+     - RW
+     - 1
+     - [0] boost prefilter ahead of the timing detectors
+   * - 0x200 + 4i
+     - COEF0 to COEF10
+     - shadow
+     - RW
+     - 128 at i = 5, else 0
+     - [9:0] signed coefficient, 7 fraction bits. Group 0.
+   * - 0x240 + 4i
+     - LEVEL0 to LEVEL15
+     - shadow
+     - RW
+     - ideal PR(1,2,2,2,1)
+     - [7:0] signed initial level. Group 1.
+   * - 0x280
+     - LOOP_GAIN
+     - shadow
+     - RW
+     - 0xCAC694
+     - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK,
+       [19:16] DC, [23:20] ASYM, each a right shift. Group 2.
+   * - 0x284
+     - ADAPT
+     - shadow
+     - RW
+     - 0x06A
+     - [3:0] MU shift, [7:4] LEVEL shift, [8] LMS_EN, [9] LEVEL_EN.
+       Group 3.
+
+Readback of a shadow register returns the shadow copy. The level index
+order is the ascending order of the five-bit NRZ pattern value
+*a(k)·1 + a(k-1)·2 + a(k-2)·4 + a(k-3)·8 + a(k-4)·16* over the 16 patterns
+without an isolated bit, so LEVEL0 is 00000 and LEVEL15 is 11111.
+
+Error responses
+---------------
+
+An access ends with ``pslverr`` and has no effect when:
+
+- the address is not in the map, or ``paddr[1:0]`` is not zero;
+- it writes a status register;
+- it writes a static register while CTRL.ENABLE is high;
+- it writes a shadow register or COMMIT while COMMIT_STATUS.PENDING is high;
+- the core domain is not ready (in reset, or not yet seen ready by the
+  bridge), or stops being ready while the access is in flight.
+
+Reads of COMMIT and CNT_CLEAR return zero without an error.
+
+Commit
+------
+
+A COMMIT written while enabled copies the masked groups of the shadow bank
+to the committed bank at once, sets PENDING, latches the mask, and asks
+``ag_cond`` to mark the next word it captures. COMMIT_WORD receives that
+word's counter value. Each unit applies the masked groups from the marked
+word on. PENDING clears when the marked word reaches ``ag_out``, and
+INT_STATUS.COMMIT is set at the same edge. A beat of a later word may thus
+already be presented with the new values while PENDING still reads one
+only for the few cycles of ``ag_out``.
+
+Where requests meet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Shadow write or COMMIT while PENDING
+     - ``pslverr``, no effect.
+   * - COMMIT while disabled
+     - Copies the masked groups to the committed bank at once. PENDING
+       never sets. INT_STATUS.COMMIT is set. No marker.
+   * - CTRL.ENABLE cleared while PENDING
+     - The commit completes at that edge. The committed bank already holds
+       the new values, so the next run starts from them. PENDING clears and
+       INT_STATUS.COMMIT is set.
+   * - COMMIT while a defect is active
+     - Behaves as in any other state. The marker travels with its word and
+       the defect freezes only the adaptive loops.
+   * - COMMIT with MASK zero
+     - Marks a word and completes as usual. No group changes.
+   * - Counter clear and increment at one edge
+     - The counter takes the value of that edge's increment (0 or 1).
+   * - W1C write and a new event at one edge
+     - The bit is set. The event wins.
+   * - Counter at its maximum
+     - Stays there until cleared.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_n`` alone
+     - Every register returns to its reset value. The data path clears,
+       ``m_axis_tvalid``, ``adc_en`` and ``irq`` drop, ``dco_word`` returns
+       to 15000. The bridge stays up. An access in flight, or issued while
+       the core is not ready, ends with ``pslverr``. A write that ended
+       with ``pslverr`` may have reached the core before the reset, but the
+       reset has removed its effect.
+   * - ``presetn`` alone
+     - The bridge returns to idle. Core registers, the data path and a
+       running stream are untouched. An access in flight is abandoned, as
+       the APB master is in reset too. The core may or may not have
+       performed it, never twice.
+   * - Both
+     - As ``rst_n``.
+
+After ``presetn`` is released the bridge waits until its acknowledge
+synchronizer reads idle and its core-ready synchronizer has settled (three
+``pclk`` edges) before it answers an access, so an access in the first
+cycle after ``presetn`` ends completes normally with extra wait states.
+
+After ``rst_n`` is released the core becomes ready three ``clk`` edges
+later, and the bridge sees it within three more ``pclk`` edges. An access
+that starts before then ends with ``pslverr`` and no effect. An access in
+the first ``pclk`` cycle after ``rst_n`` ends may therefore see either
+outcome, and either is consistent: an error means no effect, and a success
+means it was performed once.
+
+Crossing rules
+~~~~~~~~~~~~~~
+
+- The bridge raises a request level and holds address and data stable
+  until it has seen the acknowledge. It completes the APB transfer after
+  seeing the acknowledge high, and it raises no new request before it has
+  seen the acknowledge low.
+- The core's request synchronizer resets to one. After its own reset the
+  core acts only on a rising request that follows a low one, so a request
+  left high across a core reset is never performed.
+- The bridge's acknowledge synchronizer resets to busy (high), so after
+  ``presetn`` it waits for a real low acknowledge.
+- ``rst_n`` clears a single capture flop in the ``pclk`` domain. That flop
+  feeds a two-flop synchronizer without ``rst_n``, so even a one-cycle
+  core reset is seen by the bridge, and no flop that the bridge's own logic
+  samples changes asynchronously.
+
+Interrupts
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Set when
+   * - 0
+     - LOCK
+     - STATUS.PHASE_LOCK changes
+   * - 1
+     - DEFECT_START
+     - the defect detector enters the defect state
+   * - 2
+     - DEFECT_END
+     - the defect detector leaves the defect state
+   * - 3
+     - DROP
+     - a beat is dropped
+   * - 4
+     - COMMIT
+     - a commit completes
+
+Counters
+--------
+
+CNT_DROP counts dropped beats, CNT_DEFECT counts defect entries and
+CNT_REPAIR counts run-length repairs. Counters are 32 bits, saturate, keep
+their value across runs and clear on CNT_CLEAR or ``rst_n``.
