@@ -1,0 +1,462 @@
+"""Streaming transaction-level model of the core, the testbench predictor.
+
+The model follows the ports. The testbench (directly or through the DPI-C
+bridge) reports what it saw and the model answers with the expected beats,
+the DCO word of every word and the register-visible state. Everything
+crosses the interface as plain integers, lists or NumPy integer arrays.
+
+Usage::
+
+    m = StreamModel({"variant": 0})       # register reset values
+    m.write(0x104, 15000)                 # mirror of a completed APB write
+    m.start_run()                         # CTRL.ENABLE set
+    out = m.push_words(adc_words)         # captured adc_data words, in order
+    out["dco"]                            # DCO word of every pushed word
+    out["beat_word"], out["tdata"], out["tuser"]   # beats that arrived
+    m.commit(mask, word=n)                # COMMIT seen with its marked word
+    m.stop_run()                          # CTRL.ENABLE cleared
+    m.registers()                         # register values by name
+
+Calls
+-----
+
+StreamModel(config)
+    config holds "variant" (0 for S, 1 for A) and optional register values
+    by name ("TARGET", "DCO_INIT", "COEF5", "LEVEL0", "LOOP_GAIN", ...),
+    written as if by APB after reset. Shadow values given here are also
+    committed. "output_policy": False stops the model from keeping the
+    arrived beats for output_cycles() and present_sequence().
+write(address, value, strobe=15), read(address)
+    Mirror of one completed APB access, in its order with respect to the
+    captured words. Returns pslverr (write) or (prdata, pslverr) (read).
+    CTRL, COMMIT and CNT_CLEAR act on the model as on the block. A COMMIT
+    written while enabled marks the next pushed word unless commit() names
+    another word first.
+commit(mask, word=None, groups=None)
+    COMMIT with its mask. groups may give the committed values directly
+    as {"coef": [11 ints], "level": [16 ints], "loop_gain": int, "adapt":
+    int}, otherwise the mirrored shadow bank is used. While enabled, word
+    is the index of the marked word (COMMIT_WORD, or the beat with COMMIT).
+start_run(), stop_run()
+    CTRL.ENABLE set and cleared. Push the word captured at the clearing
+    edge before stop_run(). The last beat of the run is then the beat of
+    word WORD_COUNT - 1 - AG_LAT_S, already returned by push_words(). When
+    output_cycles() is used, call stop_run() after the cycle that starts at
+    the clearing edge and before the next one, because ag_out clears its
+    queue and gap state one edge after the clearing edge.
+core_reset()
+    rst_n. Every register returns to its reset value (the config values
+    are not applied again), the presented beat and the run are cleared.
+push_words_lists(words)
+    push_words() with plain lists for a C caller: (beat_word, tdata,
+    tuser, dco).
+push_words(words)
+    words are the 28-bit adc_data values captured in the run, in order.
+    Returns a dict:
+
+    - "first_word": index of words[0] in the run
+    - "dco": (n,) DCO word loaded at the loop step of each pushed word
+      (on dco_word from the seventh edge after the word's capture edge in
+      variant S)
+    - "freq_lock", "phase_lock", "defect": (n,) state after each word
+    - "clamp_min", "clamp_max": (n,) clamp flags of each loop step
+    - "beat_word": (k,) index of the word carried by each beat that
+      arrived at ag_out during this call (in variant S beat n is presented
+      AG_LAT_S cycles after the edge that captured word n)
+    - "tdata": (k,) four NRZI bits per beat, bit 0 earliest
+    - "tuser": (k,) DEFECT, NOLOCK and COMMIT of the beat, GAP and COUNT
+      clear (the drop policy adds them)
+    - "nrz": (k, 4) guarded NRZ decisions, "repair": (k,) repair flags
+
+    A beat is returned once the words up to its presentation edge have
+    been captured, so every returned beat arrives at ag_out. Each beat is
+    returned once.
+output_cycles(tready, arrive=None)
+    Runs the drop policy of ag_out over a block of cycles. Index c gives
+    the tready value during cycle c and whether a beat arrives at the edge
+    that starts it (arrive, default: while arrived beats remain). Arriving
+    beats are taken in order from those returned by push_words. Returns
+    per cycle tvalid, tdata, tuser (with GAP, COUNT and moved COMMIT), tag
+    (word index of the presented beat, -1 when idle), accepted and dropped,
+    and counts the drops in CNT_DROP.
+present_sequence(accepted)
+    Variant S shortcut: applies the drop policy to the arrived beats, one
+    per cycle, with accepted giving the handshake outcome of each cycle in
+    which a beat is presented. Returns (word, tdata, tuser) per presented
+    beat.
+registers()
+    Values of every register by name, as a read would return them.
+
+The model predicts variant S. Variant A needs the interpolator and the
+cycle of every valid word, which the notes do not give yet, so
+push_words() refuses a variant A model. Its registers and output policy
+work in both variants.
+
+The register-visible state after a call is the state at the edge that
+captured the last pushed word: an event of word n that happens at edge
+t(n) + o is counted once word n + o has been pushed (o = 3 for the defect
+state, 6 for the lock flags, 7 for the clamp flags and 26 for repairs and
+commit completion). o is the edge at which the unit's flag changes.
+Events due after the clearing edge are discarded, and the defect and lock
+flags fall at stop_run(), setting their interrupts.
+"""
+
+from collections import deque
+
+import numpy as np
+
+from . import constants as C
+from .cond import Conditioner, unpack_adc
+from .detector import Detector
+from .equalizer import Equalizer
+from .levels import Levels
+from .output import NrziEncoder, OutputPolicy, pack_tdata, pack_tuser
+from .regs import Registers, register_name
+from .timing import TimingLoop
+
+# EDGE OFFSETS FROM THE CAPTURE EDGE, variant S
+OFFSET_DEFECT = C.LAT_COND
+OFFSET_LOCK = C.LAT_COND + 3
+OFFSET_DCO = C.LAT_COND + 4
+OFFSET_BEAT = C.LAT_S
+# NOLOCK of beat n is the phase lock in the cycle before its presentation
+# edge, which shows word n + 19.
+NOLOCK_WORD = C.LAT_S - 1 - OFFSET_LOCK
+
+
+class StreamModel:
+    def __init__(self, config=None):
+        config = dict(config or {})
+        self.variant = int(config.pop("variant", C.VARIANT_S))
+        self.keep_beats = bool(config.pop("output_policy", True))
+        self.regs = Registers(self.variant)
+        self.policy = OutputPolicy(0 if self.variant == C.VARIANT_S else C.OUT_FIFO_DEPTH)
+        self.core_reset()
+        for name, value in config.items():
+            if self.regs.write(self._address(name), int(value)):
+                raise ValueError("config register %s not writable" % name)
+        self.regs.committed = {
+            key: list(value) if isinstance(value, list) else value
+            for key, value in self.regs.shadow.items()
+        }
+
+    # CONFIGURATION AND REGISTERS
+    def core_reset(self):
+        """rst_n: registers to reset values, tvalid drops, run cleared."""
+        self.regs.reset()
+        self.policy.reset()
+        self.arrived = deque()
+        self._clear_run()
+
+    @staticmethod
+    def _address(name):
+        if name.startswith("COEF") and name != "COEF0":
+            return C.REG["COEF0"] + 4 * int(name[4:])
+        if name.startswith("LEVEL") and name != "LEVEL0":
+            return C.REG["LEVEL0"] + 4 * int(name[5:])
+        return C.REG[name]
+
+    def registers(self):
+        names = list(C.REG) + ["COEF%d" % i for i in range(1, C.NTAP)]
+        names += ["LEVEL%d" % i for i in range(1, C.NLEVEL)]
+        return {name: self.regs.peek(name) for name in names}
+
+    def read(self, address):
+        return self.regs.read(address)
+
+    def write(self, address, value, strobe=0xF):
+        name = register_name(address)
+        if name == "CTRL" and self.regs.core_ready and (strobe & 1):
+            if (value & 1) and not self.regs.enable:
+                self.start_run()
+                return 0
+            if not (value & 1) and self.regs.enable:
+                self.stop_run()
+                return 0
+            return 0
+        if name == "COMMIT" and self.regs.core_ready and not self.regs.pending:
+            if strobe & 1:
+                self.commit(value & 0xF)
+            return 0
+        return self.regs.write(address, value, strobe)
+
+    # RUN CONTROL
+    def _clear_run(self):
+        self.words = 0
+        self.beats_out = 0
+        self.status_done = {"defect": 0, "lock": 0, "clamp": 0}
+        self.history = {
+            name: np.zeros(0, dtype=np.int64)
+            for name in ("defect", "freq_lock", "phase_lock", "clamp_min", "clamp_max")
+        }
+        self.history_base = 0
+        self.bundles = {
+            "word": np.zeros(0, dtype=np.int64),
+            "nrz": np.zeros((0, C.NLANE), dtype=np.uint8),
+            "repair": np.zeros(0, dtype=np.uint8),
+            "defect": np.zeros(0, dtype=np.uint8),
+            "marker": np.zeros(0, dtype=np.uint8),
+        }
+        self.markers = {}
+        self.marked_words = []
+
+    def _build_units(self):
+        static = self.regs.static
+        committed = self.regs.committed
+        self.cond = Conditioner(
+            committed["loop_gain"], static["DEFECT_LEVEL"], static["DEFECT_TIME"]
+        )
+        self.timing = TimingLoop(
+            committed["loop_gain"],
+            static["LOCK_CFG"],
+            static["LOCK_TIME"],
+            static["DCO_INIT"],
+            static["DCO_MIN"],
+            static["DCO_MAX"],
+            static["PREFILTER"],
+        )
+        self.equalizer = Equalizer(committed["coef"])
+        self.levels = Levels(committed["level"], static["TARGET"])
+        self.detector = Detector()
+        self.nrzi = NrziEncoder()
+
+    def start_run(self):
+        self.regs.start_run()
+        self._clear_run()
+        self._build_units()
+
+    def stop_run(self):
+        """CTRL.ENABLE cleared, after the word of the clearing edge was pushed."""
+        self.regs.stop_run()
+        if self.regs.defect:
+            self.regs.int_status |= 1 << C.IRQ_DEFECT_END
+        if self.regs.phase_lock:
+            self.regs.int_status |= 1 << C.IRQ_LOCK
+        self.regs.defect = 0
+        self.regs.freq_lock = 0
+        self.regs.phase_lock = 0
+        self.policy.disable()
+
+    def commit(self, mask, word=None, groups=None):
+        """COMMIT with its mask, see the module notes."""
+        mask &= 0xF
+        if groups is not None:
+            for key, value in groups.items():
+                self.regs.shadow[key] = list(value) if isinstance(value, (list, tuple)) else value
+        enabled = self.regs.enable
+        self.regs.commit(mask)
+        if not enabled:
+            return
+        committed = self.regs.committed
+        self.cond.load_committed(committed["loop_gain"])
+        self.timing.load_committed(committed["loop_gain"])
+        self.equalizer.load_committed(committed["coef"])
+        self.levels.load_committed(committed["level"])
+        target = self.words if word is None else int(word)
+        if target < self.words:
+            raise ValueError("marked word %d already pushed" % target)
+        self.markers[target] = mask
+
+    # DATA PATH
+    def push_words(self, words):
+        if not self.regs.enable:
+            raise RuntimeError("push_words outside a run")
+        if self.variant != C.VARIANT_S:
+            raise NotImplementedError("variant A data path is not modelled")
+        samples = unpack_adc(words)
+        nwords = samples.shape[0]
+        first = self.words
+        marker = np.zeros(nwords, dtype=np.uint8)
+        mask = np.zeros(nwords, dtype=np.int64)
+        for word, value in list(self.markers.items()):
+            if first <= word < first + nwords:
+                marker[word - first] = 1
+                mask[word - first] = value
+                self.regs.commit_word = word & 0xFFFFFFFF
+                self.regs.marker_request = 0
+                self.marked_words.append(word)
+                del self.markers[word]
+        self.words += nwords
+        self.regs.word_count = self.words & 0xFFFFFFFF
+
+        cond = self.cond.run(samples, marker, mask)
+        timing = self.timing.run(cond["y"], cond["defect"], marker, mask)
+        equalized = self.equalizer.run(cond["y"], marker, mask)
+        levels = self.levels.run(nwords, marker, mask)
+        bundles = self.detector.run(equalized, levels, cond["defect"], marker)
+
+        self._append_history(cond["defect"], timing)
+        for key in self.bundles:
+            source = bundles["bits"] if key == "nrz" else bundles[key]
+            self.bundles[key] = np.concatenate([self.bundles[key], source])
+        self._apply_status()
+
+        out = self._release_beats(self.words - 1 - OFFSET_BEAT)
+        out["first_word"] = first
+        out["dco"] = timing["dco"]
+        out["freq_lock"] = timing["freq_lock"]
+        out["phase_lock"] = timing["phase_lock"]
+        out["defect"] = cond["defect"].astype(np.int64)
+        out["clamp_min"] = timing["clamp_min"]
+        out["clamp_max"] = timing["clamp_max"]
+        return out
+
+    def push_words_lists(self, words):
+        out = self.push_words(words)
+        return (
+            out["beat_word"].tolist(),
+            out["tdata"].tolist(),
+            out["tuser"].tolist(),
+            out["dco"].tolist(),
+        )
+
+    def _append_history(self, defect, timing):
+        new = {
+            "defect": defect.astype(np.int64),
+            "freq_lock": timing["freq_lock"],
+            "phase_lock": timing["phase_lock"],
+            "clamp_min": timing["clamp_min"],
+            "clamp_max": timing["clamp_max"],
+        }
+        for key, value in new.items():
+            self.history[key] = np.concatenate([self.history[key], value])
+
+    def _history(self, key, start, stop):
+        base = self.history_base
+        return self.history[key][start - base : stop - base]
+
+    def _apply_status(self):
+        """Status, sticky and interrupt events that are due."""
+        regs = self.regs
+
+        # Defect state, from edge t(n) + 3
+        start = self.status_done["defect"]
+        stop = max(self.words - OFFSET_DEFECT, start)
+        if stop > start:
+            state = np.concatenate([[regs.defect], self._history("defect", start, stop)])
+            rising = int(((state[1:] == 1) & (state[:-1] == 0)).sum())
+            falling = int(((state[1:] == 0) & (state[:-1] == 1)).sum())
+            if rising:
+                regs.cnt_defect = min(regs.cnt_defect + rising, C.COUNTER_MAX)
+                regs.int_status |= 1 << C.IRQ_DEFECT_START
+            if falling:
+                regs.int_status |= 1 << C.IRQ_DEFECT_END
+            regs.defect = int(state[-1])
+            self.status_done["defect"] = stop
+
+        # Lock flags, from edge t(n) + 6
+        start = self.status_done["lock"]
+        stop = max(self.words - OFFSET_LOCK, start)
+        if stop > start:
+            phase = np.concatenate([[regs.phase_lock], self._history("phase_lock", start, stop)])
+            if (phase[1:] != phase[:-1]).any():
+                regs.int_status |= 1 << C.IRQ_LOCK
+            regs.phase_lock = int(phase[-1])
+            regs.freq_lock = int(self._history("freq_lock", stop - 1, stop)[0])
+            self.status_done["lock"] = stop
+
+        # Clamp flags, from edge t(n) + 7
+        start = self.status_done["clamp"]
+        stop = max(self.words - OFFSET_DCO, start)
+        if stop > start:
+            regs.clamp(
+                self._history("clamp_min", start, stop).any(),
+                self._history("clamp_max", start, stop).any(),
+            )
+            self.status_done["clamp"] = stop
+
+        # Keep only the history still needed for NOLOCK and status
+        keep_from = min(
+            self.status_done["defect"], self.status_done["lock"], self.status_done["clamp"],
+            self.beats_out + NOLOCK_WORD,
+        )
+        drop = keep_from - self.history_base
+        if drop > 4096:
+            for key in self.history:
+                self.history[key] = self.history[key][drop:]
+            self.history_base = keep_from
+
+    def _empty_beats(self):
+        return {
+            "beat_word": np.zeros(0, dtype=np.int64),
+            "tdata": np.zeros(0, dtype=np.int64),
+            "tuser": np.zeros(0, dtype=np.int64),
+            "nrz": np.zeros((0, C.NLANE), dtype=np.uint8),
+            "repair": np.zeros(0, dtype=np.uint8),
+        }
+
+    def _release_beats(self, last_word):
+        """Beats of words up to last_word, in order, each released once."""
+        available = self.bundles["word"]
+        count = int(np.searchsorted(available, last_word, side="right"))
+        if count == 0:
+            return self._empty_beats()
+        taken = {key: value[:count] for key, value in self.bundles.items()}
+        self.bundles = {key: value[count:] for key, value in self.bundles.items()}
+        words = taken["word"]
+        lock_words = words + NOLOCK_WORD
+        nolock = 1 - self.history["phase_lock"][lock_words - self.history_base]
+        nrzi = self.nrzi.encode(taken["nrz"])
+        tdata = pack_tdata(nrzi)
+        tuser = pack_tuser(taken["defect"], nolock, taken["marker"])
+        self.beats_out = int(words[-1]) + 1
+        repairs = int(taken["repair"].sum())
+        self.regs.add_repairs(repairs)
+        if taken["marker"].any():
+            self.regs.marker_done()
+        if self.keep_beats:
+            for word, data, user in zip(words.tolist(), tdata.tolist(), tuser.tolist()):
+                self.arrived.append((data, user, word))
+        return {
+            "beat_word": words,
+            "tdata": tdata,
+            "tuser": tuser,
+            "nrz": taken["nrz"],
+            "repair": taken["repair"],
+        }
+
+    # OUTPUT POLICY
+    def output_cycles(self, tready, arrive=None):
+        tready = np.asarray(tready, dtype=bool)
+        ncycle = tready.shape[0]
+        out = {
+            name: np.zeros(ncycle, dtype=np.int64)
+            for name in ("tvalid", "tdata", "tuser", "accepted", "dropped")
+        }
+        out["tag"] = np.full(ncycle, -1, dtype=np.int64)
+        for c in range(ncycle):
+            arriving = None
+            wanted = bool(self.arrived) if arrive is None else bool(arrive[c])
+            if wanted:
+                if not self.arrived:
+                    raise RuntimeError("beat arrives before the model has produced it")
+                arriving = self.arrived.popleft()
+            dropped = self.policy.edge(self.policy.accepted_last, arriving)
+            out["dropped"][c] = dropped
+            if dropped:
+                self.regs.add_drops(1)
+            accepted = False
+            if self.policy.presented is not None:
+                out["tvalid"][c] = 1
+                out["tdata"][c], out["tuser"][c], out["tag"][c] = self.policy.presented
+                accepted = bool(tready[c])
+            out["accepted"][c] = accepted
+            self.policy.accepted_last = accepted
+        return out
+
+    def present_sequence(self, accepted):
+        pattern = iter(accepted)
+        beats = []
+        while self.arrived:
+            arriving = self.arrived.popleft()
+            before = self.policy.presentations
+            if self.policy.edge(self.policy.accepted_last, arriving):
+                self.regs.add_drops(1)
+            if self.policy.presentations != before:
+                tdata, tuser, word = self.policy.presented
+                beats.append((word, tdata, tuser))
+            if self.policy.presented is not None:
+                self.policy.accepted_last = bool(next(pattern, True))
+            else:
+                self.policy.accepted_last = False
+        return beats

@@ -1,0 +1,25 @@
+import numpy as np
+
+from agmodel import constants as C
+
+
+def rll_bits(count, rng, shortest=2, longest=8, first=0):
+    """NRZ bits with runs of shortest to longest."""
+    bits = []
+    value = first
+    while len(bits) < count:
+        bits += [value] * int(rng.integers(shortest, longest + 1))
+        value ^= 1
+    return np.array(bits[:count], dtype=np.int64)
+
+
+def pr_levels(bits, target=C.TARGET_RESET):
+    """Ideal PR level of every bit k from a(k-4) to a(k), zeros before."""
+    padded = np.concatenate([np.zeros(4, dtype=np.int64), bits])
+    pattern = sum(padded[4 - i : 4 - i + len(bits)] << i for i in range(5))
+    table = np.full(32, -999, dtype=np.int64)
+    for index, value in enumerate(C.LEVEL_PATTERN):
+        table[value] = C.ideal_levels(target)[index]
+    levels = table[pattern]
+    assert (levels != -999).all()
+    return levels
