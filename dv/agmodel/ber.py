@@ -1,0 +1,285 @@
+import argparse
+import math
+import sys
+import time
+
+import numpy as np
+
+from . import constants as C
+from . import mmse
+from .channel import FRAME_BITS, SYNC_RUN, Channel, ChannelConfig
+from .cond import pack_adc
+from .frontend import DCO_RESET, SyncFrontEnd, dco_period_fs, run_closed_loop
+
+PREAMBLE_FRAMES = 32
+TAIL_FRAMES = 2
+ENABLE_EDGE = 1
+SEARCH_FIRST = 64  # bits either side of the expected sync, first frame
+SEARCH_NEXT = 16  # bits either side of the previous alignment
+SYNC_MARGIN = 32  # bits compared either side of the sync
+STOP_MARGIN_BITS = 512  # closed loop stops this far before the end of the stream
+PRINTED = (
+    "model",
+    "timing",
+    "snr_db",
+    "seed",
+    "frames",
+    "bits",
+    "errors",
+    "ber",
+    "slips",
+    "unaligned",
+    "bits_left_out",
+    "first_shift",
+    "rms_timing_error",
+    "seconds",
+)
+
+
+def nrzi(bits):
+    bits = np.asarray(bits, dtype=np.uint8)
+    return bits ^ np.concatenate([[0], bits[:-1]]).astype(np.uint8)
+
+
+def frames_for(bits, preamble=PREAMBLE_FRAMES):
+    return preamble + math.ceil(bits / FRAME_BITS) + TAIL_FRAMES
+
+
+# MODELS IN CLOSED LOOP
+class ExactRunner:
+    """The bit-exact stream model with the MMSE coefficients committed."""
+
+    real = False
+
+    def __init__(self, coefficients, registers=None):
+        from .stream import OFFSET_DCO, StreamModel
+
+        config = {"variant": C.VARIANT_S}
+        config.update(mmse.register_values(coefficients))
+        config.update(registers or {})
+        self.model = StreamModel(config)
+        self.latency = OFFSET_DCO
+        self.words = []
+        self.bits = []
+        self.phase_lock = []
+
+    def start(self):
+        self.model.start_run()
+
+    def __call__(self, samples):
+        out = self.model.push_words(pack_adc(samples))
+        self.words.append(out["beat_word"])
+        self.bits.append(out["tdata"])
+        self.phase_lock.append(out["phase_lock"])
+        return out["dco"]
+
+    def output(self):
+        """NRZI bits by run word, bit 4n + j from word n."""
+        words = np.concatenate(self.words)
+        tdata = np.concatenate(self.bits)
+        if words.size and not np.array_equal(words, np.arange(words[0], words[0] + words.size)):
+            raise RuntimeError("beats of the bit-exact model are not consecutive")
+        first = int(words[0]) if words.size else 0
+        bits = ((tdata[:, None] >> np.arange(4)[None, :]) & 1).astype(np.uint8).reshape(-1)
+        return first * 4, bits
+
+    def lock_trace(self):
+        return np.concatenate(self.phase_lock)
+
+
+class TwinRunner:
+    """The floating-point twin with the real-valued MMSE coefficients."""
+
+    real = True
+
+    def __init__(self, coefficients, registers=None):
+        from .twin import Twin
+
+        self.model = Twin(coefficients, registers)
+        self.latency = self.model.dco_latency
+
+    def start(self):
+        self.model.start_run()
+
+    def __call__(self, samples):
+        return self.model.push_words(samples)
+
+    def output(self):
+        return self.model.output()
+
+    def lock_trace(self):
+        return self.model.lock_trace()
+
+
+def run_model(kind, channel, registers=None, genie=False):
+    """Closed-loop run of one model over the whole channel. Returns (runner, front end).
+
+    With genie set the DCO words of the model are ignored and the DCO stays
+    at its reset code, which samples a 1.6 Gbit/s channel at 0 ppm exactly
+    at the bit centres when the channel starts half a bit early.
+    """
+    real, integers, _ = mmse.coefficients(channel)
+    if kind == "twin":
+        runner = TwinRunner(real, registers)
+    elif kind == "exact":
+        runner = ExactRunner(integers, registers)
+    else:
+        raise ValueError("model is twin or exact")
+    frontend = SyncFrontEnd(channel, real=runner.real)
+    runner.start()
+    stop_fs = channel.duration_fs - STOP_MARGIN_BITS * channel.bit_period_fs
+    words = stop_fs // (4 * 400000)
+    controller = runner
+    if genie:
+        if channel.bit_period_fs != dco_period_fs(DCO_RESET):
+            raise ValueError("genie timing needs the channel at the reset DCO period")
+
+        def controller(samples):
+            runner(samples)
+            return np.full(len(samples), DCO_RESET)
+
+    run_closed_loop(
+        frontend,
+        controller,
+        words,
+        enable_edge=ENABLE_EDGE,
+        latency=runner.latency,
+        stop_fs=stop_fs,
+    )
+    return runner, frontend
+
+
+# ALIGNMENT AND COUNTING
+def _mismatches(detected, first_detected, truth, first_truth, length):
+    if first_detected < 0 or first_detected + length > detected.size:
+        return None
+    found = detected[first_detected : first_detected + length]
+    return int(np.count_nonzero(found != truth[first_truth : first_truth + length]))
+
+
+def align_frames(detected, detected_start, truth, frames, expected, first_search=SEARCH_FIRST):
+    """Alignment (detected index minus channel bit) of the sync of each frame.
+
+    Returns a list with the shift and its mismatch count per frame, None
+    where the frame's sync lies outside the detected bits.
+    """
+    result = []
+    previous = expected
+    search = first_search
+    length = 2 * SYNC_RUN + 2 * SYNC_MARGIN
+    for frame in frames:
+        first_truth = frame * FRAME_BITS - SYNC_MARGIN
+        best = None
+        # ties go to the shift nearest the previous alignment
+        shifts = range(previous - search, previous + search + 1)
+        shifts = sorted(shifts, key=lambda shift: abs(shift - previous))
+        for shift in shifts:
+            first_detected = first_truth + shift - detected_start
+            count = _mismatches(detected, first_detected, truth, first_truth, length)
+            if count is not None and (best is None or count < best[1]):
+                best = (shift, count)
+        result.append(best)
+        if best is not None:
+            previous = best[0]
+            search = SEARCH_NEXT
+    return result
+
+
+def count_errors(detected_start, detected, channel_bits, counted_frames, expected_shift):
+    """Errors of the counted frames, bit slips reported apart."""
+    truth = nrzi(channel_bits)
+    frames = list(counted_frames) + [counted_frames[-1] + 1]
+    alignment = align_frames(detected, detected_start, truth, frames, expected_shift)
+    report = {"frames": 0, "bits": 0, "errors": 0, "slips": 0, "bits_left_out": 0, "unaligned": 0}
+    for index, frame in enumerate(counted_frames):
+        here = alignment[index]
+        after = alignment[index + 1]
+        if here is None or after is None:
+            report["unaligned"] += 1
+            report["bits_left_out"] += FRAME_BITS
+            continue
+        if here[0] != after[0]:
+            report["slips"] += 1
+            report["bits_left_out"] += FRAME_BITS
+            continue
+        first = frame * FRAME_BITS
+        start = first + here[0] - detected_start
+        found = detected[start : start + FRAME_BITS]
+        errors = int(np.count_nonzero(found != truth[first : first + FRAME_BITS]))
+        report["frames"] += 1
+        report["bits"] += FRAME_BITS
+        report["errors"] += errors
+    report["ber"] = report["errors"] / report["bits"] if report["bits"] else float("nan")
+    report["first_shift"] = alignment[0][0] if alignment[0] else None
+    return report
+
+
+def measure(
+    kind="twin",
+    bits=1_000_000,
+    snr_db=20.0,
+    seed=1,
+    channel_config=None,
+    registers=None,
+    genie=False,
+    preamble=PREAMBLE_FRAMES,
+):
+    config = channel_config or ChannelConfig()
+    config.frames = frames_for(bits, preamble)
+    config.seed = seed
+    config.snr_db = snr_db
+    if genie:
+        config.start_fs = config.start_fs or dco_period_fs(DCO_RESET) // 2
+    started = time.time()
+    channel = Channel(config)
+    runner, frontend = run_model(kind, channel, registers, genie)
+    detected_start, detected = runner.output()
+
+    # The detector decision of sample index k belongs to the channel bit
+    # sampled TARGET_DELAY samples earlier, which fixes the first search.
+    positions = frontend.sample_positions().reshape(-1)
+    counted = range(preamble, preamble + math.ceil(bits / FRAME_BITS))
+    first_bit = counted[0] * FRAME_BITS
+    sample = int(np.searchsorted(positions, first_bit))
+    guess = sample + mmse.TARGET_DELAY - first_bit
+    report = count_errors(detected_start, detected, channel.bits, counted, guess)
+
+    timing = frontend.timing_error().reshape(-1)
+    settled = timing[sample:]
+    rms = np.sqrt(np.mean(settled * settled)) if settled.size else np.nan
+    report["rms_timing_error"] = float(rms)
+    report["model"] = kind
+    report["timing"] = "genie" if genie else "loop"
+    report["snr_db"] = snr_db
+    report["seed"] = seed
+    report["seconds"] = time.time() - started
+    return report
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="BER of a model closed loop on the channel.")
+    parser.add_argument("--model", choices=("twin", "exact"), default="twin")
+    parser.add_argument("--bits", type=int, default=1_000_000)
+    parser.add_argument("--snr", type=float, default=20.0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument(
+        "--genie",
+        action="store_true",
+        help="hold the DCO at the bit rate, samples at the bit centres",
+    )
+    args = parser.parse_args(argv)
+    report = measure(args.model, args.bits, args.snr, args.seed, genie=args.genie)
+    for key in PRINTED:
+        value = report[key]
+        if key == "ber":
+            text = "%.3e" % value
+        elif isinstance(value, float):
+            text = "%.4f" % value
+        else:
+            text = str(value)
+        print("%-16s %s" % (key, text))
+    return 0 if report["slips"] == 0 and report["unaligned"] == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,366 @@
+import numpy as np
+
+from . import constants as C
+from .regs import STATIC_RESET
+
+FRAME_EIGHTHS = 15456.0
+SYNC_EIGHTHS = 144.0
+WINDOW = 1024.0
+SURVIVOR_BITS = 48
+SURVIVOR_MASK = (1 << SURVIVOR_BITS) - 1
+DECISION_DELAY = 11  # words between a trellis word and its survivor column
+DCO_LATENCY = C.LAT_COND + 4  # capture edge to dco_word, as the bit-exact model
+
+
+def _field(value, shift, width=4):
+    return (int(value) >> shift) & ((1 << width) - 1)
+
+
+def _sign(value):
+    return int(value > 0) - int(value < 0)
+
+
+# TRELLIS
+def _trellis():
+    """Source state, destination state, candidate and step levels of the 68 paths."""
+    states = C.STATE_PATTERN
+    index = {value: position for position, value in enumerate(states)}
+    rows = []
+    for destination in states:
+        candidates = 0
+        for source in states:
+            path = (source << 4) | destination
+            windows = [(path >> i) & 31 for i in range(4)]
+            if all(window in C.LEVEL_INDEX for window in windows):
+                levels = [C.LEVEL_INDEX[(path >> (3 - j)) & 31] for j in range(4)]
+                rows.append((index[source], index[destination], candidates, levels))
+                candidates += 1
+    source = np.array([row[0] for row in rows])
+    destination = np.array([row[1] for row in rows])
+    candidate = np.array([row[2] for row in rows])
+    levels = np.array([row[3] for row in rows])
+    return source, destination, candidate, levels
+
+
+class Detector:
+    """Radix-16 Viterbi detector with real metrics, register exchange and the run-length guard."""
+
+    def __init__(self):
+        self.source, self.destination, self.candidate, self.path_levels = _trellis()
+        self.state_values = np.array(C.STATE_PATTERN, dtype=np.int64)
+        self.npath = self.source.size
+        self.width = int(self.candidate.max()) + 1
+        self.first_path = np.searchsorted(self.destination, np.arange(C.NSTATE))
+
+    def run(self, y, levels):
+        """Guarded NRZ decisions a'(k) for words 0 to n - 13 of the equalized samples y (n, 4)."""
+        y = np.asarray(y, dtype=float).reshape(-1, C.NLANE)
+        words = y.shape[0]
+        levels = np.asarray(levels, dtype=float)
+        metric = np.zeros(C.NSTATE)
+        survivor = self.state_values.copy()
+        raw = np.zeros(4 * max(words - DECISION_DELAY, 0), dtype=np.uint8)
+        padded = np.full((C.NSTATE, self.width), np.inf)
+        chunk = 8192
+        for start in range(0, words, chunk):
+            block = y[start : start + chunk]
+            expected = levels[self.path_levels]
+            branch = np.abs(block[:, None, :] - expected[None, :, :]).sum(axis=2)
+            for offset in range(block.shape[0]):
+                word = start + offset
+                padded[self.destination, self.candidate] = metric[self.source] + branch[offset]
+                winner = np.argmin(padded, axis=1)
+                metric = padded[np.arange(C.NSTATE), winner]
+                metric -= metric.min()
+                chosen = self.source[self.first_path + winner]
+                survivor = ((survivor[chosen] << 4) & SURVIVOR_MASK) | self.state_values
+                decided = word - DECISION_DELAY
+                if decided >= 0:
+                    column = int(survivor[int(np.argmin(metric))]) >> (SURVIVOR_BITS - 4)
+                    for j in range(4):
+                        raw[4 * decided + j] = (column >> (3 - j)) & 1
+        return guard(raw)[: max(4 * (words - DECISION_DELAY - 1), 0)]
+
+
+def guard(raw):
+    """Run-length guard over the raw decisions, a'(-1) = 0."""
+    raw = [int(bit) for bit in raw]
+    out = np.zeros(len(raw), dtype=np.uint8)
+    previous = 0
+    for k in range(len(raw) - 1):
+        bit = raw[k]
+        if bit != previous and raw[k + 1] != bit:
+            bit = previous
+        out[k] = bit
+        previous = bit
+    return out
+
+
+class Twin:
+    """Conditioning, timing loop, FIR, ideal levels and Viterbi in real arithmetic.
+
+    push_words() takes the ADC sample words of a run in order and returns the
+    real-valued DCO word of each, to be applied DCO_LATENCY edges after the
+    word's capture edge. output() runs the equalizer and detector over the
+    conditioned words of the run.
+    """
+
+    dco_latency = DCO_LATENCY
+
+    def __init__(self, coefficients, registers=None):
+        values = dict(STATIC_RESET)
+        values["LOOP_GAIN"] = C.LOOP_GAIN_RESET
+        values.update(registers or {})
+        self.coefficients = np.asarray(coefficients, dtype=float)
+        self.loop_gain = values["LOOP_GAIN"]
+        self.defect_level = values["DEFECT_LEVEL"]
+        self.defect_time = values["DEFECT_TIME"]
+        self.lock_cfg = values["LOCK_CFG"]
+        self.lock_time = values["LOCK_TIME"]
+        self.dco_init = float(values["DCO_INIT"])
+        self.dco_min = float(values["DCO_MIN"])
+        self.dco_max = float(values["DCO_MAX"])
+        self.prefilter = values["PREFILTER"] & 1
+        self.target = values["TARGET"]
+        self.start_run()
+
+    # RUN START
+    def start_run(self):
+        gain = self.loop_gain
+        self.dc_gain = 2.0 ** -_field(gain, C.LG_DC)
+        self.asym_step = 2.0 ** (8 - _field(gain, C.LG_ASYM))
+        self.kp = (2.0 ** (8 - _field(gain, C.LG_KP_ACQ)), 2.0 ** (8 - _field(gain, C.LG_KP_TRK)))
+        self.ki = (2.0 ** (8 - _field(gain, C.LG_KI_ACQ)), 2.0 ** (8 - _field(gain, C.LG_KI_TRK)))
+
+        # conditioning
+        self.dc = [0.0] * C.NLANE
+        self.asym = [0.0] * C.NLANE
+        self.last_d = [0.0] * C.NLANE
+        self.last_y = [0.0] * C.NLANE
+        self.flags = [0, 0, 0]
+        self.peak = 127.0
+        self.bottom = -128.0
+        self.envelope = [255.0, 255.0]
+        self.state = 0
+        self.counter = 0
+
+        # timing
+        self.x_last = [0.0, 0.0]
+        self.d_last = 0.0
+        self.age = 255.0
+        self.prev9 = 0
+        self.prevlen = 0.0
+        self.refok = 0
+        self.tsync = 0.0
+        self.miss = 0
+        self.flock = 0
+        self.plock = 0
+        self.score = 0.0
+        self.count = 0
+        self.good = 0
+        self.bad = 0
+        self.integrator = self.dco_init
+        self.correction = [0.0, 0.0]
+
+        self.conditioned = []
+        self.defects = []
+        self.locks = []
+
+    # CONDITIONING
+    def _condition(self, x):
+        enter = _field(self.defect_level, 0, 8)
+        leave = _field(self.defect_level, 8, 8)
+        enter_time = max(_field(self.defect_time, 0, 16), 1)
+        holdoff = max(_field(self.defect_time, 16, 16), 1)
+        freeze_dc = self.flags[0]
+        freeze_asym = self.flags[1]
+        y = [0.0] * C.NLANE
+        for j in range(C.NLANE):
+            d = x[j] - self.dc[j]
+            value = d + self.asym[j]
+            if not freeze_dc:
+                self.dc[j] += self.last_d[j] * self.dc_gain
+            if not freeze_asym:
+                self.asym[j] -= _sign(self.last_y[j]) * self.asym_step
+            self.last_d[j] = d
+            self.last_y[j] = value
+            y[j] = value
+
+        level = self.envelope[0]
+        if self.state == 0:
+            if level < enter:
+                self.counter += 1
+                if self.counter >= enter_time:
+                    self.state = 1
+                    self.counter = 0
+            else:
+                self.counter = 0
+        else:
+            if level > leave:
+                self.counter += 1
+                if self.counter >= holdoff:
+                    self.state = 0
+                    self.counter = 0
+            else:
+                self.counter = 0
+        defect = self.state
+        self.flags = [self.flags[1], self.flags[2], defect]
+        self.peak = max(max(y), self.peak - 1.0)
+        self.bottom = min(min(y), self.bottom + 1.0)
+        self.envelope = [self.envelope[1], self.peak - self.bottom]
+        return y, defect
+
+    # TIMING LOOP
+    def _timing(self, x, defect):
+        cfg = self.lock_cfg
+        low = _field(cfg, 0, 8)
+        high = min(_field(cfg, 8, 8), 88)
+        threshold = _field(cfg, 16, 8)
+        tolerance = 16 * _field(cfg, 24)
+        coarse_shift = _field(cfg, 28, 2)
+        fine_shift = _field(cfg, 30, 2)
+        window = max(_field(self.lock_time, 0, 10), 1)
+        lock_count = _field(self.lock_time, 12)
+        unlock_count = _field(self.lock_time, 16)
+        miss_count = max(_field(self.lock_time, 20), 1)
+
+        x0, x1, x2, x3 = x
+        xm2, xm1 = self.x_last
+        if self.prefilter:
+            p = [
+                2 * xm1 - (xm2 + x0) / 2,
+                2 * x0 - (xm1 + x1) / 2,
+                2 * x1 - (x0 + x2) / 2,
+                2 * x2 - (x1 + x3) / 2,
+            ]
+        else:
+            p = [xm1, x0, x1, x2]
+        self.x_last = [x2, x3]
+        samples = [self.d_last] + p
+        self.d_last = p[3]
+
+        positions = []
+        errors = []
+        for j in range(C.NLANE):
+            a = samples[j]
+            b = samples[j + 1]
+            if (a < 0) != (b < 0):
+                fraction = 8.0 * abs(a) / (abs(a) + abs(b))
+                positions.append(8 * (j - 1) + fraction)
+                errors.append(4.0 - fraction)
+        phase_error = 0.0 if defect else sum(errors)
+
+        # frequency detector
+        flock_before = self.flock
+        plock_before = self.plock
+        age_before = self.age
+        sync = False
+        total = 0.0
+        if defect:
+            self.prev9 = 0
+            self.age = 255.0
+        elif not positions:
+            self.age = min(self.age + 32, 255.0)
+        else:
+            length = self.age + positions[0]
+            ok9 = low <= length <= high
+            sync = bool(self.prev9 and ok9)
+            total = self.prevlen + length
+            self.prev9 = int(ok9 and len(positions) == 1)
+            self.prevlen = min(length, 255.0)
+            self.age = 32 - positions[-1]
+
+        relative = 0.0
+        span = self.tsync - age_before
+        if sync and self.refok and abs(span) <= WINDOW:
+            if not plock_before:
+                relative = -span / FRAME_EIGHTHS / (1 << fine_shift)
+            self.tsync = age_before + 32 - FRAME_EIGHTHS
+            if abs(span) <= tolerance:
+                self.flock = 1
+                self.miss = 0
+            else:
+                self.miss = min(self.miss + 1, 15)
+        elif sync and not flock_before:
+            error = min(max(total - SYNC_EIGHTHS, -16.0), 16.0)
+            relative = -error / SYNC_EIGHTHS / (1 << coarse_shift)
+            self.refok = 1
+            self.tsync = age_before + 32 - FRAME_EIGHTHS
+        elif self.refok:
+            t = min(self.tsync + 32, 16383.0)
+            if t > WINDOW:
+                if self.flock:
+                    self.tsync = t - FRAME_EIGHTHS
+                    self.miss = min(self.miss + 1, 15)
+                else:
+                    self.refok = 0
+            else:
+                self.tsync = t
+        if self.flock and self.miss >= miss_count:
+            self.flock = 0
+            self.miss = 0
+            self.refok = 0
+        correction = relative * (10000.0 + self.integrator)
+
+        # loop filter
+        gear = 1 if plock_before else 0
+        due = self.correction[0]
+        self.correction = [self.correction[1], correction]
+        if defect:
+            raw = self.integrator
+        else:
+            raw = self.integrator + phase_error * self.kp[gear]
+            self.integrator = min(
+                max(self.integrator + phase_error * self.ki[gear] + due, self.dco_min), self.dco_max
+            )
+        dco = min(max(raw, self.dco_min), self.dco_max)
+
+        # phase lock
+        if not defect:
+            self.score += sum(8 * abs(e) - threshold for e in errors)
+            self.count += 1
+            if self.count >= window:
+                if self.score <= 0:
+                    self.good = min(self.good + 1, 15)
+                    self.bad = 0
+                else:
+                    self.bad = min(self.bad + 1, 15)
+                    self.good = 0
+                self.score = 0.0
+                self.count = 0
+                if self.good >= lock_count:
+                    self.plock = 1
+                if self.bad >= unlock_count:
+                    self.plock = 0
+        if not self.flock:
+            self.plock = 0
+        return dco
+
+    # STREAM
+    def push_words(self, samples):
+        samples = np.asarray(samples, dtype=float).reshape(-1, C.NLANE)
+        dco = np.empty(samples.shape[0])
+        for n, row in enumerate(samples.tolist()):
+            y, defect = self._condition(row)
+            self.conditioned.append(y)
+            self.defects.append(defect)
+            dco[n] = self._timing(y, defect)
+            self.locks.append(self.plock)
+        return dco
+
+    def equalized(self):
+        x = np.asarray(self.conditioned, dtype=float).reshape(-1)
+        y = np.convolve(x, self.coefficients)[: x.size]
+        return y.reshape(-1, C.NLANE)
+
+    def levels(self):
+        return np.array(C.ideal_levels(self.target), dtype=float)
+
+    def output(self):
+        """(index of the first bit, NRZI bits), bit 4n + j from word n."""
+        nrz = Detector().run(self.equalized(), self.levels())
+        nrzi = nrz ^ np.concatenate([[0], nrz[:-1]]).astype(np.uint8)
+        return 0, nrzi
+
+    def lock_trace(self):
+        return np.array(self.locks, dtype=np.int64)
