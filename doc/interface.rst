@@ -170,35 +170,46 @@ Runs
 A run is the time between setting and clearing CTRL.ENABLE.
 
 - ``adc_en`` is the ENABLE bit itself. It rises at the clock edge that
-  performs the write.
+  performs the write and falls at the edge that performs the clearing
+  write.
 - The block captures ``adc_data`` at every rising edge of ``clk`` at which
-  ``adc_en`` is already high. Word 0 of a run is the word captured at the
-  first edge after the one that raised ``adc_en``. The ADC must present a
-  valid word by then.
+  ``adc_en`` was high before the edge. Word 0 of a run is the word captured
+  at the first edge after the one that raised ``adc_en``, and the last word
+  is the one captured at the edge that clears it. The ADC must present a
+  valid word from the edge that raises ``adc_en``.
+- Every unit of the data path advances at the same edges, so the edge that
+  clears ENABLE is an ordinary edge for the data path. The clear acts at
+  every later edge while ENABLE is low.
 - The word counter (WORD_COUNT) counts the words captured in the current
-  run. Word *n* is the word captured when the counter read *n*.
+  run, including the word captured at the clearing edge. Word *n* is the
+  word captured when the counter read *n*. WORD_COUNT holds its value
+  after the run and clears when the next run starts.
 - In variant S the beat that carries word *n* is presented on ``m_axis``
   from the edge ``AG_LAT_S`` cycles after the edge that captured word *n*
   (26 cycles, the sum of the unit latencies in the shared definitions).
   This holds for every beat of every run, except a beat that is still
   held from an earlier stall.
-- Clearing ENABLE is a synchronous clear of the data path at the edge that
-  performs the write. ``adc_en`` falls at that edge, no word is captured at
-  it, and every word in flight is discarded. The last beat of a run is the
-  beat presented in the cycle before that edge. If it has not been accepted
-  it stays presented, unchanged, until it is accepted, and beats of a new
-  run queue behind it as in any stall.
+- The last beat of a run is the beat presented from the clearing edge,
+  which carries word WORD_COUNT - 1 - ``AG_LAT_S``. Every later word is
+  discarded. If that beat is not accepted in the cycle after the clearing
+  edge it stays presented, unchanged, until it is accepted, and beats of a
+  new run queue behind it as in any stall.
 - A new run starts with every unit in its reset state and every shadowed
   group at its committed value. Nothing of an earlier run reaches a later
   one.
+- Status flags that fall because of the clear (DEFECT, FREQ_LOCK,
+  PHASE_LOCK) set their interrupt bits (DEFECT_END, LOCK) as any other
+  change does. Writing ENABLE = 1 while enabled has no effect.
 
 Bits of a beat
 ~~~~~~~~~~~~~~
 
 The beat that carries word *n* holds four consecutive NRZI bits, earliest
-in bit 0. They are the bits of channel instants 4n-D to 4n-D+3, where the
-bit offset D is fixed by the equalizer's centre tap and the target's
-centre and is stated in the detector notes. The first bits of a run therefore depend on the
+in bit 0. They are the bits of channel instants 4n-D to 4n-D+3 with D = 3, where
+channel instant *k* is the channel bit whose centre the timing loop aligns
+with sample *k*. The offset is the equalizer's centre tap (5) less the
+target's centre (2). The MMSE coefficients of the testbench are computed
+for this decision delay. The first bits of a run therefore depend on the
 initial state of the detector, which the algorithm notes define. NRZI bit
 *k* is the exclusive OR of the NRZ decisions *k* and *k-1*. The NRZ
 decision before the first of a run is zero.
@@ -251,7 +262,8 @@ and ignore writes. Classes:
   returns ``pslverr`` and changes nothing.
 - *shadow*: written to the shadow bank at any time except while a commit is
   pending. A COMMIT moves the masked groups to the units.
-- *command*: a write acts at once.
+- *command*: a write acts at once, on the bytes whose strobes are high. A
+  COMMIT with ``pstrb[0]`` low has no effect.
 - *status*: read only. A write returns ``pslverr``.
 
 .. list-table::
@@ -390,7 +402,7 @@ and ignore writes. Classes:
      - DEFECT_LEVEL
      - static
      - RW
-     - 0x3020
+     - 0x4038
      - [7:0] ENTER, [15:8] LEAVE envelope thresholds
    * - 0x114
      - DEFECT_TIME
@@ -456,7 +468,9 @@ and ignore writes. Classes:
      - [3:0] MU shift, [7:4] LEVEL shift, [8] LMS_EN, [9] LEVEL_EN.
        Group 3.
 
-Readback of a shadow register returns the shadow copy. The level index
+Readback of a shadow register returns the shadow copy, with the field
+zero-extended (COEF and LEVEL are not sign-extended). COMMIT_STATUS.MASK
+shows the mask of the latest COMMIT, also of one written while disabled. The level index
 order is the ascending order of the five-bit NRZ pattern value
 *a(k)·1 + a(k-1)·2 + a(k-2)·4 + a(k-3)·8 + a(k-4)·16* over the 16 patterns
 without an isolated bit, so LEVEL0 is 00000 and LEVEL15 is 11111.
@@ -470,8 +484,11 @@ An access ends with ``pslverr`` and has no effect when:
 - it writes a status register;
 - it writes a static register while CTRL.ENABLE is high;
 - it writes a shadow register or COMMIT while COMMIT_STATUS.PENDING is high;
-- the core domain is not ready (in reset, or not yet seen ready by the
-  bridge), or stops being ready while the access is in flight.
+- the bridge does not yet see the core ready when the access reaches it
+  (the access then ends without reaching the core);
+- the core is reset while the request of the access is high and the
+  bridge has not yet seen the answer, or the request rose while the core
+  was still in reset.
 
 Reads of COMMIT and CNT_CLEAR return zero without an error.
 
@@ -526,46 +543,66 @@ Resets
    * - ``rst_n`` alone
      - Every register returns to its reset value. The data path clears,
        ``m_axis_tvalid``, ``adc_en`` and ``irq`` drop, ``dco_word`` returns
-       to 15000. The bridge stays up. An access in flight, or issued while
-       the core is not ready, ends with ``pslverr``. A write that ended
-       with ``pslverr`` may have reached the core before the reset, but the
-       reset has removed its effect.
+       to 15000. The bridge stays up. An access issued while the bridge
+       sees the core not ready ends with ``pslverr``. An access that
+       overlaps the reset either ends with ``pslverr`` or completes
+       normally. In both cases it was performed before the reset or not at
+       all, never after it, so a write has no lasting effect and a read
+       returns a value from before the reset.
    * - ``presetn`` alone
      - The bridge returns to idle. Core registers, the data path and a
        running stream are untouched. An access in flight is abandoned, as
        the APB master is in reset too. The core may or may not have
-       performed it, never twice.
+       performed it, never twice. ``presetn`` must stay low for at least
+       five ``clk`` periods, so that the core has finished with the
+       abandoned request before the bridge can raise the next one.
    * - Both
      - As ``rst_n``.
 
-After ``presetn`` is released the bridge waits until its acknowledge
-synchronizer reads idle and its core-ready synchronizer has settled (three
-``pclk`` edges) before it answers an access, so an access in the first
-cycle after ``presetn`` ends completes normally with extra wait states.
+Both resets are released through two-flop reset synchronizers, so each
+domain leaves reset on the second edge of its own clock after the reset
+input rises.
 
-After ``rst_n`` is released the core becomes ready three ``clk`` edges
-later, and the bridge sees it within three more ``pclk`` edges. An access
-that starts before then ends with ``pslverr`` and no effect. An access in
-the first ``pclk`` cycle after ``rst_n`` ends may therefore see either
-outcome, and either is consistent: an error means no effect, and a success
-means it was performed once.
+After its reset the bridge ignores ``psel`` until its synchronizers have
+settled, and it acts from the third ``pclk`` edge after its internal reset
+ends. An access in the first cycle after ``presetn`` ends therefore
+completes normally with extra wait states.
+
+After its reset the core reads its request synchronizer from the third
+``clk`` edge and becomes ready at that edge if the request is low, five
+``clk`` edges after ``rst_n`` rises. The bridge sees it ready within three
+more ``pclk`` edges. An access that reaches the bridge while it sees the
+core not ready ends with ``pslverr`` and no effect. An access in the first ``pclk`` cycle after
+``rst_n`` ends may therefore see either outcome, and either is consistent:
+an error means no effect, and a success means it was performed once.
 
 Crossing rules
 ~~~~~~~~~~~~~~
 
-- The bridge raises a request level and holds address and data stable
-  until it has seen the acknowledge. It completes the APB transfer after
-  seeing the acknowledge high, and it raises no new request before it has
-  seen the acknowledge low.
-- The core's request synchronizer resets to one. After its own reset the
-  core acts only on a rising request that follows a low one, so a request
-  left high across a core reset is never performed.
+- The bridge latches the access in its setup phase and raises a request
+  level. It holds address, data, strobes and direction stable until it has
+  seen the acknowledge, completes the APB transfer after seeing the
+  acknowledge high, and raises no new request before it has seen the
+  acknowledge low and the core ready.
+- The core answers every rising request once, with the acknowledge, the
+  read data and the error flag. It holds them until it sees the request
+  low, and then drops the acknowledge.
+- The core's request synchronizer resets to one and is read from the third
+  ``clk`` edge after the core's reset ends. A request that is high then was
+  raised before or during the reset. The core answers it with an error
+  and never performs it. Once the core has seen the request low it is
+  ready, and it performs every later rising request exactly once.
 - The bridge's acknowledge synchronizer resets to busy (high), so after
   ``presetn`` it waits for a real low acknowledge.
 - ``rst_n`` clears a single capture flop in the ``pclk`` domain. That flop
   feeds a two-flop synchronizer without ``rst_n``, so even a one-cycle
   core reset is seen by the bridge, and no flop that the bridge's own logic
-  samples changes asynchronously.
+  samples changes asynchronously. The bridge ends the access with
+  ``pslverr`` if this copy reads low at any edge from the second after the
+  request rose, because the core was then reset while the request was
+  high. An earlier low copy can come from a reset that ended before the
+  request rose, and the core may be performing that request, so the
+  bridge ignores it.
 
 Interrupts
 ----------
@@ -592,9 +629,20 @@ Interrupts
      - COMMIT
      - a commit completes
 
+DROP is set at the edge that drops the beat and COMMIT at the edge at
+which the commit completes. LOCK, DEFECT_START and DEFECT_END are set one
+edge after STATUS.PHASE_LOCK or STATUS.DEFECT changes, because each flag is
+compared with its value at the previous ``clk`` edge (zero after
+``rst_n``). ``irq`` changes at the same edge as INT_STATUS or INT_ENABLE,
+so it always equals ``|(INT_STATUS & INT_ENABLE)`` as software reads them.
+
 Counters
 --------
 
 CNT_DROP counts dropped beats, CNT_DEFECT counts defect entries and
 CNT_REPAIR counts run-length repairs. Counters are 32 bits, saturate, keep
-their value across runs and clear on CNT_CLEAR or ``rst_n``.
+their value across runs and clear on CNT_CLEAR or ``rst_n``. Each counter
+steps at the same edge as the matching interrupt bit.
+
+WORD_COUNT is a plain 32-bit counter and wraps. COMMIT_WORD holds the
+counter value of the marked word modulo 2\ :sup:`32`.

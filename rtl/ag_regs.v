@@ -1,0 +1,635 @@
+// Core-domain register file, commit control and APB handshake target.
+module ag_regs (
+    clk,
+    rst_n,
+    apb_req,
+    apb_addr,
+    apb_write,
+    apb_wdata,
+    apb_strb,
+    regs_ack,
+    regs_rdata,
+    regs_err,
+    regs_core_ready,
+    cond_take,
+    cond_marker_take,
+    cond_defect,
+    tr_freq_lock,
+    tr_phase_lock,
+    tr_clamp_min,
+    tr_clamp_max,
+    out_drop,
+    out_marker_done,
+    vit_repair,
+    regs_enable,
+    regs_marker_req,
+    regs_target,
+    regs_dco_init,
+    regs_dco_min,
+    regs_dco_max,
+    regs_defect_level,
+    regs_defect_time,
+    regs_lock_cfg,
+    regs_lock_time,
+    regs_nco_init,
+    regs_nco_max,
+    regs_prefilter,
+    regs_coef,
+    regs_level,
+    regs_loop_gain,
+    regs_adapt,
+    regs_commit_mask,
+    irq
+);
+
+  `include "ag_defs.vh"
+  `include "ag_regmap.vh"
+
+  parameter integer VARIANT = AG_VARIANT_S;
+
+  localparam integer ADDR_W = 12;
+  localparam integer DATA_W = 32;
+  localparam integer STRB_W = DATA_W / 8;
+  localparam integer MASK_W = AG_NGRP;
+  localparam integer DCO_W = AG_DCO_W;
+  localparam integer DEFECT_LEVEL_W = 16;
+  localparam integer NCO_W = 16;
+  localparam integer INDEX_W = 4;  // register index inside a 64-byte block
+  localparam integer BLOCK_LSB = INDEX_W + 2;
+  localparam integer SYNC_N = 2;  // synchronizer depth
+  localparam integer STICKY_W = 2;
+  localparam integer HW_VARIANT = 0;  // HWCFG fields
+  localparam integer HW_LANES = 8;
+  localparam integer HW_TAPS = 12;
+  localparam integer HW_LEVELS = 20;
+  localparam integer STAGE_N = 2;  // edges from the answer edge to the access
+
+  input wire clk;
+  input wire rst_n;
+  // BRIDGE ACCESS
+  input wire apb_req;
+  input wire [ADDR_W-1:0] apb_addr;
+  input wire apb_write;
+  input wire [DATA_W-1:0] apb_wdata;
+  input wire [STRB_W-1:0] apb_strb;
+  output wire regs_ack;
+  output wire [DATA_W-1:0] regs_rdata;
+  output wire regs_err;
+  output wire regs_core_ready;
+  // DATA PATH EVENTS
+  input wire cond_take;
+  input wire cond_marker_take;
+  input wire cond_defect;
+  input wire tr_freq_lock;
+  input wire tr_phase_lock;
+  input wire tr_clamp_min;
+  input wire tr_clamp_max;
+  input wire out_drop;
+  input wire out_marker_done;
+  input wire vit_repair;
+  // CONTROL AND CONFIGURATION
+  output wire regs_enable;
+  output wire regs_marker_req;
+  output wire [AG_TARGET_W-1:0] regs_target;
+  output wire [AG_DCO_W-1:0] regs_dco_init;
+  output wire [AG_DCO_W-1:0] regs_dco_min;
+  output wire [AG_DCO_W-1:0] regs_dco_max;
+  output wire [DEFECT_LEVEL_W-1:0] regs_defect_level;
+  output wire [DATA_W-1:0] regs_defect_time;
+  output wire [DATA_W-1:0] regs_lock_cfg;
+  output wire [DATA_W-1:0] regs_lock_time;
+  output wire [NCO_W-1:0] regs_nco_init;
+  output wire [NCO_W-1:0] regs_nco_max;
+  output wire regs_prefilter;
+  output wire [AG_COEF_BUS_W-1:0] regs_coef;
+  output wire [AG_LVL_BUS_W-1:0] regs_level;
+  output wire [AG_LOOP_GAIN_W-1:0] regs_loop_gain;
+  output wire [AG_ADAPT_W-1:0] regs_adapt;
+  output wire [AG_NGRP-1:0] regs_commit_mask;
+  output wire irq;
+
+  // HANDSHAKE
+  wire                      regs_req_s;
+  reg  [        SYNC_N-1:0] regs_settle;  // edges since reset release
+  wire                      regs_settled;
+  wire                      regs_respond;
+  reg  [       STAGE_N-1:0] regs_go_q;  // access copy, then decode
+  reg                       regs_stale_q;  // request predates the reset
+  reg  [        ADDR_W-1:0] regs_addr_q;
+  reg                       regs_write_q;
+  reg  [        DATA_W-1:0] regs_wdata_q;
+  reg  [        STRB_W-1:0] regs_strb_q;
+  reg                       regs_ready_q;
+  reg                       regs_ack_q;
+  reg  [        DATA_W-1:0] regs_rdata_q;
+  reg                       regs_err_q;
+  wire                      regs_access;
+
+  // DECODE
+  wire                      regs_aligned;
+  wire [       INDEX_W-1:0] regs_index;
+  wire [ADDR_W-1:BLOCK_LSB] regs_block;
+  wire                      decode_id;
+  reg                       hit_id;
+  wire                      decode_version;
+  reg                       hit_version;
+  wire                      decode_hwcfg;
+  reg                       hit_hwcfg;
+  wire                      decode_ctrl;
+  reg                       hit_ctrl;
+  wire                      decode_commit;
+  reg                       hit_commit;
+  wire                      decode_commit_status;
+  reg                       hit_commit_status;
+  wire                      decode_commit_word;
+  reg                       hit_commit_word;
+  wire                      decode_word_count;
+  reg                       hit_word_count;
+  wire                      decode_status;
+  reg                       hit_status;
+  wire                      decode_sticky;
+  reg                       hit_sticky;
+  wire                      decode_int_status;
+  reg                       hit_int_status;
+  wire                      decode_int_enable;
+  reg                       hit_int_enable;
+  wire                      decode_cnt_drop;
+  reg                       hit_cnt_drop;
+  wire                      decode_cnt_defect;
+  reg                       hit_cnt_defect;
+  wire                      decode_cnt_repair;
+  reg                       hit_cnt_repair;
+  wire                      decode_cnt_clear;
+  reg                       hit_cnt_clear;
+  wire                      decode_target;
+  reg                       hit_target;
+  wire                      decode_dco_init;
+  reg                       hit_dco_init;
+  wire                      decode_dco_min;
+  reg                       hit_dco_min;
+  wire                      decode_dco_max;
+  reg                       hit_dco_max;
+  wire                      decode_defect_level;
+  reg                       hit_defect_level;
+  wire                      decode_defect_time;
+  reg                       hit_defect_time;
+  wire                      decode_lock_cfg;
+  reg                       hit_lock_cfg;
+  wire                      decode_lock_time;
+  reg                       hit_lock_time;
+  wire                      decode_nco_init;
+  reg                       hit_nco_init;
+  wire                      decode_nco_max;
+  reg                       hit_nco_max;
+  wire                      decode_prefilter;
+  reg                       hit_prefilter;
+  wire                      decode_coef;
+  reg                       hit_coef;
+  wire                      decode_level;
+  reg                       hit_level;
+  wire                      decode_loop_gain;
+  reg                       hit_loop_gain;
+  wire                      decode_adapt;
+  reg                       hit_adapt;
+  wire                      class_status;
+  wire                      class_static;
+  wire                      class_shadow;
+  wire                      class_command;
+  wire                      regs_mapped;
+  wire                      regs_error;
+  wire                      regs_wr;
+  wire [        DATA_W-1:0] regs_wmask;
+  wire [        DATA_W-1:0] regs_wbits;
+  reg  [        DATA_W-1:0] regs_read;
+
+  // CONTROL AND COMMIT
+  reg                       regs_enable_q;
+  wire                      regs_enable_next;
+  wire                      regs_enable_rise;
+  wire                      regs_enable_fall;
+  reg                       regs_pending_q;
+  reg                       regs_marker_req_q;
+  reg  [        MASK_W-1:0] regs_mask_q;
+  wire                      regs_commit_wr;
+  wire                      regs_commit_done;
+  reg  [        DATA_W-1:0] regs_word_count_q;
+  reg  [        DATA_W-1:0] regs_commit_word_q;
+
+  // STATIC CONFIGURATION
+  reg  [   AG_TARGET_W-1:0] regs_target_q;
+  reg  [         DCO_W-1:0] regs_dco_init_q;
+  reg  [         DCO_W-1:0] regs_dco_min_q;
+  reg  [         DCO_W-1:0] regs_dco_max_q;
+  reg  [DEFECT_LEVEL_W-1:0] regs_defect_level_q;
+  reg  [        DATA_W-1:0] regs_defect_time_q;
+  reg  [        DATA_W-1:0] regs_lock_cfg_q;
+  reg  [        DATA_W-1:0] regs_lock_time_q;
+  reg  [         NCO_W-1:0] regs_nco_init_q;
+  reg  [         NCO_W-1:0] regs_nco_max_q;
+  reg                       regs_prefilter_q;
+  wire                      regs_static_wr;
+
+  // SHADOW BANK READBACK
+  wire [ AG_COEF_BUS_W-1:0] bank_shadow_coef;
+  wire [  AG_LVL_BUS_W-1:0] bank_shadow_level;
+  wire [AG_LOOP_GAIN_W-1:0] bank_shadow_loop_gain;
+  wire [    AG_ADAPT_W-1:0] bank_shadow_adapt;
+  wire                      bank_wr;
+
+  // STATUS BLOCK
+  wire [      STICKY_W-1:0] status_sticky;
+  wire [       AG_NIRQ-1:0] status_int;
+  wire [       AG_NIRQ-1:0] status_int_enable;
+  wire [        DATA_W-1:0] status_cnt_drop;
+  wire [        DATA_W-1:0] status_cnt_defect;
+  wire [        DATA_W-1:0] status_cnt_repair;
+
+  // REQUEST SYNCHRONIZER
+  ag_sync #(
+      .RESET_VALUE(1)
+  ) u_req_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (apb_req),
+      .q    (regs_req_s)
+  );
+
+  // The synchronized request is current SYNC_N edges after reset. A request
+  // that is high by then was raised before or during the reset, so it is
+  // answered with an error and never performed. The core is ready once it
+  // has seen the request low, and from then on it performs every rising
+  // request exactly once.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_settle  <= {SYNC_N{1'b0}};
+      regs_ready_q <= 1'b0;
+      regs_go_q    <= {STAGE_N{1'b0}};
+      regs_stale_q <= 1'b0;
+      regs_ack_q   <= 1'b0;
+    end else begin
+      regs_settle  <= {regs_settle[SYNC_N-2:0], 1'b1};
+      regs_ready_q <= regs_ready_q | (regs_settled & ~regs_req_s);
+      regs_go_q    <= {regs_go_q[STAGE_N-2:0], regs_respond};
+      regs_stale_q <= regs_respond ? ~regs_ready_q : regs_stale_q;
+      regs_ack_q   <= regs_go_q[STAGE_N-1] | (regs_ack_q & regs_req_s);
+    end
+  end
+
+  assign regs_settled = regs_settle[SYNC_N-1];
+  assign regs_respond = regs_settled & regs_req_s & ~|regs_go_q & ~regs_ack_q;
+  assign regs_access  = regs_go_q[STAGE_N-1] & ~regs_stale_q;
+
+  // Access copy. The bridge holds its fields stable while the request is
+  // high, so the copy taken at the answer edge is clean and the decode below
+  // starts from flops of this domain.
+  always @(posedge clk) begin
+    if (regs_respond) begin
+      regs_addr_q  <= apb_addr;
+      regs_write_q <= apb_write;
+      regs_wdata_q <= apb_wdata;
+      regs_strb_q  <= apb_strb;
+    end
+  end
+
+  // Response data is held without reset. A core reset clears the acknowledge
+  // but leaves these stable, so the bridge never samples them mid-change.
+  always @(posedge clk) begin
+    if (regs_go_q[STAGE_N-1]) begin
+      regs_rdata_q <= regs_access & ~regs_error ? regs_read : {DATA_W{1'b0}};
+      regs_err_q   <= regs_stale_q | regs_error;
+    end
+  end
+
+  // ADDRESS DECODE
+  assign regs_aligned = (regs_addr_q[1:0] == 2'b00);
+  assign regs_index = regs_addr_q[BLOCK_LSB-1:2];
+  assign regs_block = regs_addr_q[ADDR_W-1:BLOCK_LSB];
+
+  assign decode_id = (regs_addr_q == AG_REG_ID);
+  assign decode_version = (regs_addr_q == AG_REG_VERSION);
+  assign decode_hwcfg = (regs_addr_q == AG_REG_HWCFG);
+  assign decode_ctrl = (regs_addr_q == AG_REG_CTRL);
+  assign decode_commit = (regs_addr_q == AG_REG_COMMIT);
+  assign decode_commit_status = (regs_addr_q == AG_REG_COMMIT_STATUS);
+  assign decode_commit_word = (regs_addr_q == AG_REG_COMMIT_WORD);
+  assign decode_word_count = (regs_addr_q == AG_REG_WORD_COUNT);
+  assign decode_status = (regs_addr_q == AG_REG_STATUS);
+  assign decode_sticky = (regs_addr_q == AG_REG_STICKY);
+  assign decode_int_status = (regs_addr_q == AG_REG_INT_STATUS);
+  assign decode_int_enable = (regs_addr_q == AG_REG_INT_ENABLE);
+  assign decode_cnt_drop = (regs_addr_q == AG_REG_CNT_DROP);
+  assign decode_cnt_defect = (regs_addr_q == AG_REG_CNT_DEFECT);
+  assign decode_cnt_repair = (regs_addr_q == AG_REG_CNT_REPAIR);
+  assign decode_cnt_clear = (regs_addr_q == AG_REG_CNT_CLEAR);
+  assign decode_target = (regs_addr_q == AG_REG_TARGET);
+  assign decode_dco_init = (regs_addr_q == AG_REG_DCO_INIT);
+  assign decode_dco_min = (regs_addr_q == AG_REG_DCO_MIN);
+  assign decode_dco_max = (regs_addr_q == AG_REG_DCO_MAX);
+  assign decode_defect_level = (regs_addr_q == AG_REG_DEFECT_LEVEL);
+  assign decode_defect_time = (regs_addr_q == AG_REG_DEFECT_TIME);
+  assign decode_lock_cfg = (regs_addr_q == AG_REG_LOCK_CFG);
+  assign decode_lock_time = (regs_addr_q == AG_REG_LOCK_TIME);
+  assign decode_nco_init = (regs_addr_q == AG_REG_NCO_INIT);
+  assign decode_nco_max = (regs_addr_q == AG_REG_NCO_MAX);
+  assign decode_prefilter = (regs_addr_q == AG_REG_PREFILTER);
+  assign decode_coef = regs_aligned & (regs_block == AG_REG_COEF0[ADDR_W-1:BLOCK_LSB]) &
+      (regs_index < AG_NTAP[INDEX_W-1:0]);
+  assign decode_level = regs_aligned & (regs_block == AG_REG_LEVEL0[ADDR_W-1:BLOCK_LSB]);
+  assign decode_loop_gain = (regs_addr_q == AG_REG_LOOP_GAIN);
+  assign decode_adapt = (regs_addr_q == AG_REG_ADAPT);
+
+  // Registered decode, loaded while the access copy is stable
+  always @(posedge clk) begin
+    if (regs_go_q[0]) begin
+      hit_id <= decode_id;
+      hit_version <= decode_version;
+      hit_hwcfg <= decode_hwcfg;
+      hit_ctrl <= decode_ctrl;
+      hit_commit <= decode_commit;
+      hit_commit_status <= decode_commit_status;
+      hit_commit_word <= decode_commit_word;
+      hit_word_count <= decode_word_count;
+      hit_status <= decode_status;
+      hit_sticky <= decode_sticky;
+      hit_int_status <= decode_int_status;
+      hit_int_enable <= decode_int_enable;
+      hit_cnt_drop <= decode_cnt_drop;
+      hit_cnt_defect <= decode_cnt_defect;
+      hit_cnt_repair <= decode_cnt_repair;
+      hit_cnt_clear <= decode_cnt_clear;
+      hit_target <= decode_target;
+      hit_dco_init <= decode_dco_init;
+      hit_dco_min <= decode_dco_min;
+      hit_dco_max <= decode_dco_max;
+      hit_defect_level <= decode_defect_level;
+      hit_defect_time <= decode_defect_time;
+      hit_lock_cfg <= decode_lock_cfg;
+      hit_lock_time <= decode_lock_time;
+      hit_nco_init <= decode_nco_init;
+      hit_nco_max <= decode_nco_max;
+      hit_prefilter <= decode_prefilter;
+      hit_coef <= decode_coef;
+      hit_level <= decode_level;
+      hit_loop_gain <= decode_loop_gain;
+      hit_adapt <= decode_adapt;
+    end
+  end
+
+  // ACCESS CLASSES
+  assign class_status = hit_id | hit_version | hit_hwcfg | hit_commit_status | hit_commit_word |
+      hit_word_count | hit_status | hit_cnt_drop | hit_cnt_defect | hit_cnt_repair;
+  assign class_static = hit_target | hit_dco_init | hit_dco_min | hit_dco_max | hit_defect_level |
+      hit_defect_time | hit_lock_cfg | hit_lock_time | hit_nco_init | hit_nco_max | hit_prefilter;
+  assign class_shadow = hit_coef | hit_level | hit_loop_gain | hit_adapt;
+  assign class_command = hit_ctrl | hit_commit | hit_sticky | hit_int_status | hit_int_enable |
+      hit_cnt_clear;
+  assign regs_mapped = class_status | class_static | class_shadow | class_command;
+
+  assign regs_error = ~regs_mapped | (regs_write_q & class_status) |
+      (regs_write_q & class_static & regs_enable_q) |
+      (regs_write_q & (class_shadow | hit_commit) & regs_pending_q);
+
+  // WRITE DATA
+  assign regs_wr = regs_access & regs_write_q & ~regs_error;
+  assign regs_wmask = {
+    {8{regs_strb_q[3]}}, {8{regs_strb_q[2]}}, {8{regs_strb_q[1]}}, {8{regs_strb_q[0]}}
+  };
+  assign regs_wbits = regs_wdata_q & regs_wmask;
+
+  // CTRL
+  assign regs_enable_next = (regs_wr & hit_ctrl & regs_strb_q[0]) ? regs_wdata_q[AG_CTRL_ENABLE] :
+      regs_enable_q;
+  assign regs_enable_rise = ~regs_enable_q & regs_enable_next;
+  assign regs_enable_fall = regs_enable_q & ~regs_enable_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_enable_q <= 1'b0;
+    end else begin
+      regs_enable_q <= regs_enable_next;
+    end
+  end
+
+  // COMMIT
+  // A COMMIT needs its mask byte. A write with pstrb[0] low writes nothing.
+  assign regs_commit_wr = regs_wr & hit_commit & regs_strb_q[0];
+  assign regs_commit_done = (regs_commit_wr & ~regs_enable_q) |
+      (regs_pending_q & (out_marker_done | regs_enable_fall));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_pending_q    <= 1'b0;
+      regs_marker_req_q <= 1'b0;
+      regs_mask_q       <= {MASK_W{1'b0}};
+    end else begin
+      if (regs_commit_wr & regs_enable_q) begin
+        regs_pending_q    <= 1'b1;
+        regs_marker_req_q <= 1'b1;
+      end else begin
+        if (out_marker_done | regs_enable_fall) begin
+          regs_pending_q <= 1'b0;
+        end
+        if (cond_marker_take | regs_enable_fall) begin
+          regs_marker_req_q <= 1'b0;
+        end
+      end
+
+      if (regs_commit_wr) begin
+        regs_mask_q <= regs_wdata_q[MASK_W-1:0];
+      end
+    end
+  end
+
+  // WORD COUNTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_word_count_q  <= {DATA_W{1'b0}};
+      regs_commit_word_q <= {DATA_W{1'b0}};
+    end else begin
+      if (regs_enable_rise) begin
+        regs_word_count_q <= {DATA_W{1'b0}};
+      end else if (cond_take) begin
+        regs_word_count_q <= regs_word_count_q + 1'b1;
+      end
+
+      if (cond_marker_take) begin
+        regs_commit_word_q <= regs_word_count_q;
+      end
+    end
+  end
+
+  // STATIC CONFIGURATION
+  assign regs_static_wr = regs_wr & class_static;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_target_q       <= AG_TARGET_RESET;
+      regs_dco_init_q     <= AG_DCO_INIT_RESET;
+      regs_dco_min_q      <= AG_DCO_MIN_RESET;
+      regs_dco_max_q      <= AG_DCO_MAX_RESET;
+      regs_defect_level_q <= AG_DEFECT_LEVEL_RESET;
+      regs_defect_time_q  <= AG_DEFECT_TIME_RESET;
+      regs_lock_cfg_q     <= AG_LOCK_CFG_RESET;
+      regs_lock_time_q    <= AG_LOCK_TIME_RESET;
+      regs_nco_init_q     <= AG_NCO_INIT_RESET;
+      regs_nco_max_q      <= AG_NCO_MAX_RESET;
+      regs_prefilter_q    <= AG_PREFILTER_RESET;
+    end else if (regs_static_wr) begin
+      if (hit_target) begin
+        regs_target_q <= (regs_target_q & ~regs_wmask[AG_TARGET_W-1:0]) |
+            regs_wbits[AG_TARGET_W-1:0];
+      end
+      if (hit_dco_init) begin
+        regs_dco_init_q <= (regs_dco_init_q & ~regs_wmask[DCO_W-1:0]) | regs_wbits[DCO_W-1:0];
+      end
+      if (hit_dco_min) begin
+        regs_dco_min_q <= (regs_dco_min_q & ~regs_wmask[DCO_W-1:0]) | regs_wbits[DCO_W-1:0];
+      end
+      if (hit_dco_max) begin
+        regs_dco_max_q <= (regs_dco_max_q & ~regs_wmask[DCO_W-1:0]) | regs_wbits[DCO_W-1:0];
+      end
+      if (hit_defect_level) begin
+        regs_defect_level_q <= (regs_defect_level_q & ~regs_wmask[DEFECT_LEVEL_W-1:0]) |
+            regs_wbits[DEFECT_LEVEL_W-1:0];
+      end
+      if (hit_defect_time) begin
+        regs_defect_time_q <= (regs_defect_time_q & ~regs_wmask) | regs_wbits;
+      end
+      if (hit_lock_cfg) begin
+        regs_lock_cfg_q <= (regs_lock_cfg_q & ~regs_wmask) | regs_wbits;
+      end
+      if (hit_lock_time) begin
+        regs_lock_time_q <= (regs_lock_time_q & ~regs_wmask) | regs_wbits;
+      end
+      if (hit_nco_init) begin
+        regs_nco_init_q <= (regs_nco_init_q & ~regs_wmask[NCO_W-1:0]) | regs_wbits[NCO_W-1:0];
+      end
+      if (hit_nco_max) begin
+        regs_nco_max_q <= (regs_nco_max_q & ~regs_wmask[NCO_W-1:0]) | regs_wbits[NCO_W-1:0];
+      end
+      if (hit_prefilter & regs_strb_q[0]) begin
+        regs_prefilter_q <= regs_wdata_q[0];
+      end
+    end
+  end
+
+  // SHADOW AND COMMITTED BANKS
+  assign bank_wr = regs_wr & class_shadow;
+
+  ag_regs_bank u_bank (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .bank_write           (bank_wr),
+      .bank_coef            (hit_coef),
+      .bank_level           (hit_level),
+      .bank_loop_gain       (hit_loop_gain),
+      .bank_adapt           (hit_adapt),
+      .bank_index           (regs_index),
+      .bank_wmask           (regs_wmask[AG_LOOP_GAIN_W-1:0]),
+      .bank_wbits           (regs_wbits[AG_LOOP_GAIN_W-1:0]),
+      .bank_commit          (regs_commit_wr),
+      .bank_mask            (regs_wdata_q[MASK_W-1:0]),
+      .bank_shadow_coef     (bank_shadow_coef),
+      .bank_shadow_level    (bank_shadow_level),
+      .bank_shadow_loop_gain(bank_shadow_loop_gain),
+      .bank_shadow_adapt    (bank_shadow_adapt),
+      .regs_coef            (regs_coef),
+      .regs_level           (regs_level),
+      .regs_loop_gain       (regs_loop_gain),
+      .regs_adapt           (regs_adapt)
+  );
+
+  // STICKY BITS, INTERRUPTS AND COUNTERS
+  ag_regs_status u_status (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .status_sticky_w1c(regs_wr & hit_sticky),
+      .status_int_w1c   (regs_wr & hit_int_status),
+      .status_enable_wr (regs_wr & hit_int_enable),
+      .status_clear_wr  (regs_wr & hit_cnt_clear),
+      .status_wmask     (regs_wmask[AG_NIRQ-1:0]),
+      .status_wbits     (regs_wbits[AG_NIRQ-1:0]),
+      .status_commit    (regs_commit_done),
+      .cond_defect      (cond_defect),
+      .tr_phase_lock    (tr_phase_lock),
+      .tr_clamp_min     (tr_clamp_min),
+      .tr_clamp_max     (tr_clamp_max),
+      .out_drop         (out_drop),
+      .vit_repair       (vit_repair),
+      .status_sticky    (status_sticky),
+      .status_int       (status_int),
+      .status_int_enable(status_int_enable),
+      .status_cnt_drop  (status_cnt_drop),
+      .status_cnt_defect(status_cnt_defect),
+      .status_cnt_repair(status_cnt_repair),
+      .irq              (irq)
+  );
+
+  // READ MUX
+  always @(*) begin
+    regs_read = {DATA_W{1'b0}};
+    if (hit_id) regs_read = AG_ID_VALUE;
+    if (hit_version) regs_read = AG_VERSION_VALUE;
+    if (hit_hwcfg) begin
+      regs_read[HW_VARIANT]   = (VARIANT == AG_VARIANT_A);
+      regs_read[HW_LANES+:4]  = AG_NLANE[3:0];
+      regs_read[HW_TAPS+:8]   = AG_NTAP[7:0];
+      regs_read[HW_LEVELS+:8] = AG_NLVL[7:0];
+    end
+    if (hit_ctrl) regs_read[AG_CTRL_ENABLE] = regs_enable_q;
+    if (hit_commit_status) begin
+      regs_read[AG_CS_PENDING] = regs_pending_q;
+      regs_read[AG_CS_MASK+:MASK_W] = regs_mask_q;
+    end
+    if (hit_commit_word) regs_read = regs_commit_word_q;
+    if (hit_word_count) regs_read = regs_word_count_q;
+    if (hit_status) begin
+      regs_read[AG_ST_FREQ_LOCK] = tr_freq_lock;
+      regs_read[AG_ST_PHASE_LOCK] = tr_phase_lock;
+      regs_read[AG_ST_DEFECT] = cond_defect;
+      regs_read[AG_ST_ENABLED] = regs_enable_q;
+    end
+    if (hit_sticky) regs_read[STICKY_W-1:0] = status_sticky;
+    if (hit_int_status) regs_read[AG_NIRQ-1:0] = status_int;
+    if (hit_int_enable) regs_read[AG_NIRQ-1:0] = status_int_enable;
+    if (hit_cnt_drop) regs_read = status_cnt_drop;
+    if (hit_cnt_defect) regs_read = status_cnt_defect;
+    if (hit_cnt_repair) regs_read = status_cnt_repair;
+    if (hit_target) regs_read[AG_TARGET_W-1:0] = regs_target_q;
+    if (hit_dco_init) regs_read[DCO_W-1:0] = regs_dco_init_q;
+    if (hit_dco_min) regs_read[DCO_W-1:0] = regs_dco_min_q;
+    if (hit_dco_max) regs_read[DCO_W-1:0] = regs_dco_max_q;
+    if (hit_defect_level) regs_read[DEFECT_LEVEL_W-1:0] = regs_defect_level_q;
+    if (hit_defect_time) regs_read = regs_defect_time_q;
+    if (hit_lock_cfg) regs_read = regs_lock_cfg_q;
+    if (hit_lock_time) regs_read = regs_lock_time_q;
+    if (hit_nco_init) regs_read[NCO_W-1:0] = regs_nco_init_q;
+    if (hit_nco_max) regs_read[NCO_W-1:0] = regs_nco_max_q;
+    if (hit_prefilter) regs_read[0] = regs_prefilter_q;
+    if (hit_coef) regs_read[AG_COEF_W-1:0] = bank_shadow_coef[regs_index*AG_COEF_W+:AG_COEF_W];
+    if (hit_level) regs_read[AG_LW-1:0] = bank_shadow_level[regs_index*AG_LW+:AG_LW];
+    if (hit_loop_gain) regs_read[AG_LOOP_GAIN_W-1:0] = bank_shadow_loop_gain;
+    if (hit_adapt) regs_read[AG_ADAPT_W-1:0] = bank_shadow_adapt;
+  end
+
+  // OUTPUTS
+  assign regs_ack = regs_ack_q;
+  assign regs_rdata = regs_rdata_q;
+  assign regs_err = regs_err_q;
+  assign regs_core_ready = regs_ready_q;
+  assign regs_enable = regs_enable_q;
+  assign regs_marker_req = regs_marker_req_q;
+  assign regs_commit_mask = regs_mask_q;
+  assign regs_target = regs_target_q;
+  assign regs_dco_init = regs_dco_init_q;
+  assign regs_dco_min = regs_dco_min_q;
+  assign regs_dco_max = regs_dco_max_q;
+  assign regs_defect_level = regs_defect_level_q;
+  assign regs_defect_time = regs_defect_time_q;
+  assign regs_lock_cfg = regs_lock_cfg_q;
+  assign regs_lock_time = regs_lock_time_q;
+  assign regs_nco_init = regs_nco_init_q;
+  assign regs_nco_max = regs_nco_max_q;
+  assign regs_prefilter = regs_prefilter_q;
+
+endmodule
