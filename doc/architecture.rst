@@ -184,6 +184,26 @@ number of registers between the unit's input and the signal.
      - ``ag_regs``
      - every unit with a group
      - groups of the latest commit
+   * - ``regs_nco_init``, ``regs_nco_max``
+     - 16, 16
+     - ``ag_regs``
+     - ``ag_interp`` (variant A)
+     - static NCO start step and spacing limit
+   * - ``apb_req``, ``apb_addr``, ``apb_write``, ``apb_wdata``, ``apb_strb``
+     - 1, 12, 1, 32, 4
+     - ``ag_apb_bridge``
+     - ``ag_regs``
+     - request level and the access it carries, stable while requested
+   * - ``regs_ack``, ``regs_rdata``, ``regs_err``
+     - 1, 32, 1
+     - ``ag_regs``
+     - ``ag_apb_bridge``
+     - acknowledge level and the answer, stable while acknowledged
+   * - ``regs_core_ready``
+     - 1
+     - ``ag_regs``
+     - ``ag_apb_bridge``
+     - the core has left reset and takes requests
 
 Committed values
 ----------------
