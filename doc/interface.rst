@@ -414,14 +414,17 @@ and ignore writes. Classes:
      - LOCK_CFG
      - static
      - RW
-     - see notes
-     - Lock detector thresholds, fields in the timing recovery notes
+     - 0x6F875440
+     - [7:0] RUN_LO, [15:8] RUN_HI, [19:16] RUN_TOL, [23:20] TOTAL_TOL,
+       [27:24] PHASE_TOL, [31:28] FINE_DEAD, sync detector and lock
+       thresholds, meanings in the timing recovery notes
    * - 0x11C
      - LOCK_TIME
      - static
      - RW
-     - see notes
-     - Lock detector windows, fields in the timing recovery notes
+     - 0x00000331
+     - [3:0] LOCK_COUNT, [7:4] UNLOCK_COUNT, [11:8] MISS_COUNT, sync
+       counts of the lock detector, meanings in the timing recovery notes
    * - 0x120
      - NCO_INIT
      - static
@@ -439,7 +442,7 @@ and ignore writes. Classes:
      - PREFILTER
      - static
      - RW
-     - 1
+     - 0
      - [0] boost prefilter ahead of the timing detectors
    * - 0x200 + 4i
      - COEF0 to COEF10
@@ -457,7 +460,7 @@ and ignore writes. Classes:
      - LOOP_GAIN
      - shadow
      - RW
-     - 0xCAC694
+     - 0xCA7643
      - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK,
        [19:16] DC, [23:20] ASYM, each a right shift. Group 2.
    * - 0x284

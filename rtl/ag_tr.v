@@ -1,0 +1,225 @@
+// Timing recovery: 9T sync frequency detector, zero-crossing phase detector, PI loop, DCO word.
+module ag_tr (
+    clk,
+    rst_n,
+    regs_enable,
+    cond_valid_s3,
+    cond_word_s3,
+    cond_defect_s3,
+    cond_marker_s3,
+    regs_loop_gain,
+    regs_commit_mask,
+    regs_dco_init,
+    regs_dco_min,
+    regs_dco_max,
+    regs_lock_cfg,
+    regs_lock_time,
+    regs_prefilter,
+    tr_dco_word,
+    tr_freq_lock,
+    tr_phase_lock,
+    tr_clamp_min,
+    tr_clamp_max
+);
+
+  `include "ag_defs.vh"
+
+  localparam integer D_W = 9;
+  localparam integer DWORD_W = AG_NLANE * D_W;
+  localparam integer FRAC_BUS_W = AG_NLANE * 4;
+  localparam integer PERR_W = 6;
+  localparam integer RUN_W = 8;
+  localparam integer TOL_W = 4;
+  localparam integer TOTAL_W = 10;
+  localparam integer DIST_W = 10;
+  localparam integer SPAN_W = 12;
+  localparam [RUN_W-1:0] RUN_LIMIT = 8'd88;  // 11T, longer runs never qualify
+  localparam [RUN_W-1:0] RUN_SYNC = 8'd72;  // 9T
+
+  // LOCK_CFG AND LOCK_TIME FIELDS
+  localparam integer CFG_RUN_LO = 0;
+  localparam integer CFG_RUN_HI = 8;
+  localparam integer CFG_RUN_TOL = 16;
+  localparam integer CFG_TOTAL_TOL = 20;
+  localparam integer CFG_PHASE_TOL = 24;
+  localparam integer CFG_FINE_DEAD = 28;
+  localparam integer TIME_LOCK_COUNT = 0;
+  localparam integer TIME_UNLOCK_COUNT = 4;
+  localparam integer TIME_MISS_COUNT = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire regs_enable;
+  input wire cond_valid_s3;
+  input wire [AG_CWORD_W-1:0] cond_word_s3;
+  input wire cond_defect_s3;
+  input wire cond_marker_s3;
+  // Bits [23:16] of the loop gains belong to ag_cond.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AG_LOOP_GAIN_W-1:0] regs_loop_gain;
+  input wire [31:0] regs_lock_time;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [AG_NGRP-1:0] regs_commit_mask;
+  input wire [AG_DCO_W-1:0] regs_dco_init;
+  input wire [AG_DCO_W-1:0] regs_dco_min;
+  input wire [AG_DCO_W-1:0] regs_dco_max;
+  input wire [31:0] regs_lock_cfg;
+  input wire regs_prefilter;
+  output wire [AG_DCO_W-1:0] tr_dco_word;
+  output wire tr_freq_lock;
+  output wire tr_phase_lock;
+  output wire tr_clamp_min;
+  output wire tr_clamp_max;
+
+  // SETTINGS
+  wire [RUN_W-1:0] tr_cfg_run_hi;
+  wire [TOL_W-1:0] tr_cfg_run_tol;
+  wire [RUN_W-1:0] tr_narrow_lo;
+  wire [RUN_W-1:0] tr_narrow_hi;
+
+  assign tr_cfg_run_hi = (regs_lock_cfg[CFG_RUN_HI+:RUN_W] > RUN_LIMIT) ? RUN_LIMIT
+      : regs_lock_cfg[CFG_RUN_HI+:RUN_W];
+  assign tr_cfg_run_tol = regs_lock_cfg[CFG_RUN_TOL+:TOL_W];
+  assign tr_narrow_lo = RUN_SYNC - {4'd0, tr_cfg_run_tol};
+  assign tr_narrow_hi = RUN_SYNC + {4'd0, tr_cfg_run_tol};
+
+  // PREFILTER
+  wire               tr_valid_s1;
+  wire [DWORD_W-1:0] tr_det_s1;
+  wire [    D_W-1:0] tr_det_prev_s1;
+  wire               tr_defect_s1;
+  wire               tr_marker_s1;
+
+  ag_tr_prefilter u_prefilter (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_enable   (regs_enable),
+      .regs_prefilter(regs_prefilter),
+      .cond_valid_s3 (cond_valid_s3),
+      .cond_word_s3  (cond_word_s3),
+      .cond_defect_s3(cond_defect_s3),
+      .cond_marker_s3(cond_marker_s3),
+      .tr_valid_s1   (tr_valid_s1),
+      .tr_det_s1     (tr_det_s1),
+      .tr_det_prev_s1(tr_det_prev_s1),
+      .tr_defect_s1  (tr_defect_s1),
+      .tr_marker_s1  (tr_marker_s1)
+  );
+
+  // CROSSINGS AND PHASE ERROR
+  wire                         tr_valid_s2;
+  wire        [  AG_NLANE-1:0] tr_cross_s2;
+  wire        [FRAC_BUS_W-1:0] tr_frac_s2;
+  wire                         tr_defect_s2;
+  wire                         tr_valid_s3;
+  wire signed [    PERR_W-1:0] tr_perr_s3;
+  wire                         tr_defect_s3;
+  wire                         tr_marker_s3;
+
+  ag_tr_phase u_phase (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_enable   (regs_enable),
+      .tr_valid_s1   (tr_valid_s1),
+      .tr_det_s1     (tr_det_s1),
+      .tr_det_prev_s1(tr_det_prev_s1),
+      .tr_defect_s1  (tr_defect_s1),
+      .tr_marker_s1  (tr_marker_s1),
+      .tr_valid_s2   (tr_valid_s2),
+      .tr_cross_s2   (tr_cross_s2),
+      .tr_frac_s2    (tr_frac_s2),
+      .tr_defect_s2  (tr_defect_s2),
+      .tr_valid_s3   (tr_valid_s3),
+      .tr_perr_s3    (tr_perr_s3),
+      .tr_defect_s3  (tr_defect_s3),
+      .tr_marker_s3  (tr_marker_s3)
+  );
+
+  // RUN TRACKERS, ACQUISITION AND LOCKED WINDOWS
+  wire               tr_wide_cand_s3;
+  wire [TOTAL_W-1:0] tr_wide_total_s3;
+  wire [ DIST_W-1:0] tr_wide_pos_s3;
+  wire               tr_narrow_cand_s3;
+  wire [TOTAL_W-1:0] tr_narrow_total_s3;
+  wire [ DIST_W-1:0] tr_narrow_pos_s3;
+
+  ag_tr_runs u_runs_wide (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_enable     (regs_enable),
+      .tr_run_lo       (regs_lock_cfg[CFG_RUN_LO+:RUN_W]),
+      .tr_run_hi       (tr_cfg_run_hi),
+      .tr_valid_s2     (tr_valid_s2),
+      .tr_cross_s2     (tr_cross_s2),
+      .tr_frac_s2      (tr_frac_s2),
+      .tr_defect_s2    (tr_defect_s2),
+      .tr_cand_s3      (tr_wide_cand_s3),
+      .tr_cand_total_s3(tr_wide_total_s3),
+      .tr_cand_pos_s3  (tr_wide_pos_s3)
+  );
+
+  ag_tr_runs u_runs_narrow (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_enable     (regs_enable),
+      .tr_run_lo       (tr_narrow_lo),
+      .tr_run_hi       (tr_narrow_hi),
+      .tr_valid_s2     (tr_valid_s2),
+      .tr_cross_s2     (tr_cross_s2),
+      .tr_frac_s2      (tr_frac_s2),
+      .tr_defect_s2    (tr_defect_s2),
+      .tr_cand_s3      (tr_narrow_cand_s3),
+      .tr_cand_total_s3(tr_narrow_total_s3),
+      .tr_cand_pos_s3  (tr_narrow_pos_s3)
+  );
+
+  // SYNC SPACING AND LOCK
+  wire              tr_event_s4;
+  wire [SPAN_W-1:0] tr_event_err_s4;
+
+  ag_tr_sync u_sync (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_enable        (regs_enable),
+      .tr_cfg_total_tol   (regs_lock_cfg[CFG_TOTAL_TOL+:TOL_W]),
+      .tr_cfg_phase_tol   (regs_lock_cfg[CFG_PHASE_TOL+:TOL_W]),
+      .tr_cfg_fine_dead   (regs_lock_cfg[CFG_FINE_DEAD+:TOL_W]),
+      .tr_cfg_lock_count  (regs_lock_time[TIME_LOCK_COUNT+:TOL_W]),
+      .tr_cfg_unlock_count(regs_lock_time[TIME_UNLOCK_COUNT+:TOL_W]),
+      .tr_cfg_miss_count  (regs_lock_time[TIME_MISS_COUNT+:TOL_W]),
+      .tr_valid_s3        (tr_valid_s3),
+      .tr_wide_cand_s3    (tr_wide_cand_s3),
+      .tr_wide_total_s3   (tr_wide_total_s3),
+      .tr_wide_pos_s3     (tr_wide_pos_s3),
+      .tr_narrow_cand_s3  (tr_narrow_cand_s3),
+      .tr_narrow_total_s3 (tr_narrow_total_s3),
+      .tr_narrow_pos_s3   (tr_narrow_pos_s3),
+      .tr_event_s4        (tr_event_s4),
+      .tr_event_err_s4    (tr_event_err_s4),
+      .tr_freq_lock       (tr_freq_lock),
+      .tr_phase_lock      (tr_phase_lock)
+  );
+
+  // LOOP FILTER AND DCO WORD
+  ag_tr_loop u_loop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_enable     (regs_enable),
+      .regs_loop_gain  (regs_loop_gain[4*AG_GAIN_W-1:0]),
+      .regs_commit_mask(regs_commit_mask),
+      .regs_dco_init   (regs_dco_init),
+      .regs_dco_min    (regs_dco_min),
+      .regs_dco_max    (regs_dco_max),
+      .tr_valid_s3     (tr_valid_s3),
+      .tr_perr_s3      (tr_perr_s3),
+      .tr_defect_s3    (tr_defect_s3),
+      .tr_marker_s3    (tr_marker_s3),
+      .tr_phase_lock   (tr_phase_lock),
+      .tr_event_s4     (tr_event_s4),
+      .tr_event_err_s4 (tr_event_err_s4),
+      .tr_dco_word     (tr_dco_word),
+      .tr_clamp_min    (tr_clamp_min),
+      .tr_clamp_max    (tr_clamp_max)
+  );
+
+endmodule

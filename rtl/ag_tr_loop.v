@@ -1,0 +1,213 @@
+// PI loop filter with gear shift, fine frequency corrections and the DCO word.
+module ag_tr_loop (
+    clk,
+    rst_n,
+    regs_enable,
+    regs_loop_gain,
+    regs_commit_mask,
+    regs_dco_init,
+    regs_dco_min,
+    regs_dco_max,
+    tr_valid_s3,
+    tr_perr_s3,
+    tr_defect_s3,
+    tr_marker_s3,
+    tr_phase_lock,
+    tr_event_s4,
+    tr_event_err_s4,
+    tr_dco_word,
+    tr_clamp_min,
+    tr_clamp_max
+);
+
+  `include "ag_defs.vh"
+  `include "ag_regmap.vh"
+
+  localparam integer PERR_W = 6;
+  localparam integer SPAN_W = 12;
+  localparam integer ACC_W = 32;  // signed sums, 16 fraction bits below a code
+  localparam integer FRAC_BITS = 16;
+  localparam integer INT_W = 30;  // integrator, unsigned
+  localparam integer CORR_W = 16;  // relative correction, 2^-18 units
+  localparam integer RATE_W = 15;  // 10000 + code
+  localparam integer CODE_W = ACC_W - FRAC_BITS;
+  localparam [RATE_W-1:0] RATE_BASE = 15'd10000;
+  localparam signed [11:0] FINE_SCALE = 12'sd1085;  // 2^24 / 15456
+  localparam integer P_BASE = 24;
+  localparam integer G_BASE = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire regs_enable;
+  input wire [4*AG_GAIN_W-1:0] regs_loop_gain;
+  input wire [AG_NGRP-1:0] regs_commit_mask;
+  input wire [AG_DCO_W-1:0] regs_dco_init;
+  input wire [AG_DCO_W-1:0] regs_dco_min;
+  input wire [AG_DCO_W-1:0] regs_dco_max;
+  input wire tr_valid_s3;
+  input wire [PERR_W-1:0] tr_perr_s3;
+  input wire tr_defect_s3;
+  input wire tr_marker_s3;
+  input wire tr_phase_lock;
+  input wire tr_event_s4;
+  input wire [SPAN_W-1:0] tr_event_err_s4;
+  output reg [AG_DCO_W-1:0] tr_dco_word;
+  output reg tr_clamp_min;
+  output reg tr_clamp_max;
+
+  localparam [4*AG_GAIN_W-1:0] GAIN_RESET = AG_LOOP_GAIN_RESET[4*AG_GAIN_W-1:0];
+
+  // LIVE GAINS
+  reg  [4*AG_GAIN_W-1:0] tr_gain_q;
+  wire [4*AG_GAIN_W-1:0] tr_gain_s3;
+  wire                   tr_gain_load;
+  wire [  AG_GAIN_W-1:0] tr_kp_s3;
+  wire [  AG_GAIN_W-1:0] tr_ki_s3;
+
+  assign tr_gain_load = tr_valid_s3 && tr_marker_s3 && regs_commit_mask[AG_GRP_LOOP];
+  assign tr_gain_s3 = tr_gain_load ? regs_loop_gain : tr_gain_q;
+  assign tr_kp_s3 = tr_phase_lock ? tr_gain_s3[AG_LG_KP_TRK+:AG_GAIN_W]
+      : tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W];
+  assign tr_ki_s3 = tr_phase_lock ? tr_gain_s3[AG_LG_KI_TRK+:AG_GAIN_W]
+      : tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W];
+
+  // PROPORTIONAL AND INTEGRAL TERMS
+  wire signed [ACC_W-1:0] tr_perr_wide_s3;
+  wire signed [ACC_W-1:0] tr_prop_s3;
+  wire signed [ACC_W-1:0] tr_intg_s3;
+  reg                     tr_valid_s4;
+  reg                     tr_defect_s4;
+  reg signed  [ACC_W-1:0] tr_prop_s4;
+  reg signed  [ACC_W-1:0] tr_intg_s4;
+
+  assign tr_perr_wide_s3 = $signed({{(ACC_W - PERR_W) {tr_perr_s3[PERR_W-1]}}, tr_perr_s3});
+  assign tr_prop_s3 = (tr_perr_wide_s3 <<< P_BASE) >>> tr_kp_s3;
+  assign tr_intg_s3 = (tr_perr_wide_s3 <<< G_BASE) >>> tr_ki_s3;
+
+  // INTEGRATOR AND EVENT STEPS
+  reg         [ INT_W-1:0] tr_intg_q;
+  reg signed  [CORR_W-1:0] tr_q0_q;
+  reg signed  [CORR_W-1:0] tr_q1_q;
+  reg signed  [ ACC_W-1:0] tr_q2_q;
+  reg         [RATE_W-1:0] tr_rate_q;
+  reg         [RATE_W-1:0] tr_rate_next_q;
+
+  // EVENT STEPS
+  // The shifts below drop low product bits on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [      23:0] tr_err_neg;
+  wire signed [      23:0] tr_q0_full;
+  wire signed [CORR_W-1:0] tr_q0_next;
+  wire signed [      31:0] tr_q0_square;
+  wire signed [CORR_W-1:0] tr_q1_next;
+  wire signed [      31:0] tr_q1_rate;
+  wire signed [ ACC_W-1:0] tr_q2_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tr_err_neg   = -$signed({{12{tr_event_err_s4[SPAN_W-1]}}, tr_event_err_s4});
+  assign tr_q0_full   = tr_err_neg * FINE_SCALE;
+  assign tr_q0_next   = tr_event_s4 ? tr_q0_full[CORR_W+5:6] : {CORR_W{1'b0}};
+  assign tr_q0_square = tr_q0_q * tr_q0_q;
+  assign tr_q1_next   = tr_q0_q + $signed({2'b00, tr_q0_square[31:18]});
+  assign tr_q1_rate   = tr_q1_q * $signed({1'b0, tr_rate_q});
+  assign tr_q2_next   = tr_q1_rate >>> 2;
+
+  // LOOP STEP
+  wire signed [ ACC_W-1:0] tr_intg_wide;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ ACC_W-1:0] tr_raw_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [CODE_W-1:0] tr_raw_code;
+  wire signed [ ACC_W-1:0] tr_intg_sum;
+  wire signed [CODE_W-1:0] tr_intg_code;
+  wire signed [CODE_W-1:0] tr_min_code;
+  wire signed [CODE_W-1:0] tr_max_code;
+  wire                     tr_raw_low;
+  wire                     tr_raw_high;
+  wire                     tr_intg_low;
+  wire                     tr_intg_high;
+  wire        [ INT_W-1:0] tr_intg_next;
+  wire        [ INT_W-1:0] tr_intg_init;
+
+  assign tr_intg_wide = $signed({{(ACC_W - INT_W) {1'b0}}, tr_intg_q});
+  assign tr_raw_sum = tr_intg_wide + tr_prop_s4;
+  assign tr_raw_code = tr_raw_sum[ACC_W-1:FRAC_BITS];
+  assign tr_intg_sum = tr_intg_wide + tr_intg_s4 + tr_q2_q;
+  assign tr_intg_code = tr_intg_sum[ACC_W-1:FRAC_BITS];
+  assign tr_min_code = $signed({{(CODE_W - AG_DCO_W) {1'b0}}, regs_dco_min});
+  assign tr_max_code = $signed({{(CODE_W - AG_DCO_W) {1'b0}}, regs_dco_max});
+  assign tr_raw_low = tr_raw_code < tr_min_code;
+  assign tr_raw_high = !tr_raw_low && (tr_raw_code > tr_max_code);
+
+  // Comparing the code part is exact because both clamps have zero fraction bits.
+  assign tr_intg_low = tr_intg_code < tr_min_code;
+  assign tr_intg_high = !tr_intg_low && (tr_intg_sum > $signed({tr_max_code, {FRAC_BITS{1'b0}}}));
+  assign tr_intg_next = tr_intg_low ? {regs_dco_min, {FRAC_BITS{1'b0}}}
+      : tr_intg_high ? {regs_dco_max, {FRAC_BITS{1'b0}}} : tr_intg_sum[INT_W-1:0];
+  assign tr_intg_init = {regs_dco_init, {FRAC_BITS{1'b0}}};
+
+  // STAGE 4, TERMS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_gain_q    <= GAIN_RESET;
+      tr_valid_s4  <= 1'b0;
+      tr_defect_s4 <= 1'b0;
+      tr_prop_s4   <= {ACC_W{1'b0}};
+      tr_intg_s4   <= {ACC_W{1'b0}};
+    end else if (!regs_enable) begin
+      tr_gain_q    <= regs_loop_gain;
+      tr_valid_s4  <= 1'b0;
+      tr_defect_s4 <= 1'b0;
+      tr_prop_s4   <= {ACC_W{1'b0}};
+      tr_intg_s4   <= {ACC_W{1'b0}};
+    end else begin
+      tr_valid_s4 <= tr_valid_s3;
+      if (tr_valid_s3) begin
+        tr_gain_q    <= tr_gain_s3;
+        tr_defect_s4 <= tr_defect_s3;
+        tr_prop_s4   <= tr_prop_s3;
+        tr_intg_s4   <= tr_intg_s3;
+      end
+    end
+  end
+
+  // STAGE 5, LOOP STEP
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_intg_q      <= {AG_DCO_INIT_RESET, {FRAC_BITS{1'b0}}};
+      tr_q0_q        <= {CORR_W{1'b0}};
+      tr_q1_q        <= {CORR_W{1'b0}};
+      tr_q2_q        <= {ACC_W{1'b0}};
+      tr_rate_q      <= RATE_BASE;
+      tr_rate_next_q <= RATE_BASE;
+      tr_dco_word    <= AG_DCO_INIT_RESET;
+      tr_clamp_min   <= 1'b0;
+      tr_clamp_max   <= 1'b0;
+    end else if (!regs_enable) begin
+      tr_intg_q      <= tr_intg_init;
+      tr_q0_q        <= {CORR_W{1'b0}};
+      tr_q1_q        <= {CORR_W{1'b0}};
+      tr_q2_q        <= {ACC_W{1'b0}};
+      tr_rate_q      <= RATE_BASE;
+      tr_rate_next_q <= RATE_BASE;
+      tr_dco_word    <= regs_dco_init;
+      tr_clamp_min   <= 1'b0;
+      tr_clamp_max   <= 1'b0;
+    end else if (tr_valid_s4) begin
+      tr_dco_word <= tr_raw_low ? regs_dco_min
+          : tr_raw_high ? regs_dco_max : tr_raw_code[AG_DCO_W-1:0];
+      tr_clamp_min <= tr_raw_low;
+      tr_clamp_max <= tr_raw_high;
+      if (!tr_defect_s4) tr_intg_q <= tr_intg_next;
+      tr_q0_q        <= tr_q0_next;
+      tr_q1_q        <= tr_q1_next;
+      tr_q2_q        <= tr_q2_next;
+      tr_rate_q      <= tr_rate_next_q;
+      tr_rate_next_q <= RATE_BASE + {1'b0, tr_intg_q[INT_W-1:FRAC_BITS]};
+    end else begin
+      tr_clamp_min <= 1'b0;
+      tr_clamp_max <= 1'b0;
+    end
+  end
+
+endmodule
