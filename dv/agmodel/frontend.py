@@ -168,7 +168,7 @@ class SyncFrontEnd:
 
 
 def run_closed_loop(
-    frontend, controller, words, enable_edge=1, latency=7, dco_init=DCO_RESET, stop_fs=None
+    frontend, controller, words, enable_edge=1, latency=8, dco_init=DCO_RESET, stop_fs=None
 ):
     """Run a model closed loop on the front end.
 

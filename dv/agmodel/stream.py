@@ -56,8 +56,8 @@ push_words(words)
 
     - "first_word": index of words[0] in the run
     - "dco": (n,) DCO word loaded at the loop step of each pushed word
-      (on dco_word from the seventh edge after the word's capture edge in
-      variant S)
+      (on dco_word from edge OFFSET_DCO = 8 after the word's capture edge
+      in variant S)
     - "freq_lock", "phase_lock", "defect": (n,) state after each word
     - "clamp_min", "clamp_max": (n,) clamp flags of each loop step
     - "beat_word": (k,) index of the word carried by each beat that
@@ -95,7 +95,7 @@ work in both variants.
 The register-visible state after a call is the state at the edge that
 captured the last pushed word: an event of word n that happens at edge
 t(n) + o is counted once word n + o has been pushed (o = 3 for the defect
-state, 6 for the lock flags, 7 for the clamp flags and 26 for repairs and
+state, 7 for the lock flags, 8 for the clamp flags and 26 for repairs and
 commit completion). o is the edge at which the unit's flag changes.
 Events due after the clearing edge are discarded, and the defect and lock
 flags fall at stop_run(), setting their interrupts.
@@ -112,15 +112,16 @@ from .equalizer import Equalizer
 from .levels import Levels
 from .output import NrziEncoder, OutputPolicy, pack_tdata, pack_tuser
 from .regs import Registers, register_name
-from .timing import TimingLoop
+from .timing import EDGE_LOCK, EDGE_LOOP, TimingLoop
 
 # EDGE OFFSETS FROM THE CAPTURE EDGE, variant S
 OFFSET_DEFECT = C.LAT_COND
-OFFSET_LOCK = C.LAT_COND + 3
-OFFSET_DCO = C.LAT_COND + 4
+# ag_tr samples cond_word_s3 one edge after ag_cond presents it
+OFFSET_LOCK = C.LAT_COND + 1 + EDGE_LOCK
+OFFSET_DCO = C.LAT_COND + 1 + EDGE_LOOP
 OFFSET_BEAT = C.LAT_S
 # NOLOCK of beat n is the phase lock in the cycle before its presentation
-# edge, which shows word n + 19.
+# edge, which shows word n + 18.
 NOLOCK_WORD = C.LAT_S - 1 - OFFSET_LOCK
 
 
@@ -344,7 +345,7 @@ class StreamModel:
             regs.defect = int(state[-1])
             self.status_done["defect"] = stop
 
-        # Lock flags, from edge t(n) + 6
+        # Lock flags, from edge t(n) + 7
         start = self.status_done["lock"]
         stop = max(self.words - OFFSET_LOCK, start)
         if stop > start:
@@ -355,7 +356,7 @@ class StreamModel:
             regs.freq_lock = int(self._history("freq_lock", stop - 1, stop)[0])
             self.status_done["lock"] = stop
 
-        # Clamp flags, from edge t(n) + 7
+        # Clamp flags, from edge t(n) + 8
         start = self.status_done["clamp"]
         stop = max(self.words - OFFSET_DCO, start)
         if stop > start:

@@ -3,9 +3,15 @@ import numpy as np
 from . import constants as C
 
 FRAME = 15456  # one 1,932-bit frame in eighths
+SYNC_LENGTH = 72  # one 9T run in eighths
+RUN_LIMIT = 88
 WINDOW = 1024
-LOCK_CFG_RESET = 68 | (84 << 8) | (12 << 16) | (4 << 24)
-LOCK_TIME_RESET = 64 | (2 << 12) | (4 << 16) | (3 << 20)
+EVENT_SCALE = 1085  # 2^24 / 15456, rounded
+
+# EDGES AFTER THE ONE THAT SAMPLES A WORD FROM cond_word_s3
+EDGE_LOCK = 3
+EDGE_LOOP = 4
+
 _U = (15, 13, 11, 9, 7, 5, 3, 1)
 _V = (1, 3, 5, 7, 9, 11, 13, 15)
 
@@ -21,20 +27,87 @@ def _clampw(value, low, high):
     return low if value < low else high if value > high else value
 
 
+def lock_fields(lock_cfg, lock_time):
+    return {
+        "run_lo": lock_cfg & 0xFF,
+        "run_hi": (lock_cfg >> 8) & 0xFF,
+        "run_tol": (lock_cfg >> 16) & 0xF,
+        "total_tol": (lock_cfg >> 20) & 0xF,
+        "phase_tol": (lock_cfg >> 24) & 0xF,
+        "fine_dead": (lock_cfg >> 28) & 0xF,
+        "lock_count": max(lock_time & 0xF, 1),
+        "unlock_count": max((lock_time >> 4) & 0xF, 1),
+        "miss_count": max((lock_time >> 8) & 0xF, 1),
+    }
+
+
+class RunTracker:
+    """Runs between crossings and 9T-9T candidates for one 9T window."""
+
+    def __init__(self, low, high):
+        self.low = low
+        self.high = high
+        self.age = 255
+        self.prev9 = 0
+        self.prevlen = 0
+        self.pend = 0
+        self.ptotal = 0
+        self.ppos = 0
+
+    def step(self, defect, positions):
+        """Returns (total, distance) of the candidate accepted in this word, or None."""
+        self.ppos = min(self.ppos + 32, 1023)
+
+        if defect:
+            self.prev9 = 0
+            self.pend = 0
+            self.age = 255
+            return None
+        if not positions:
+            self.age = min(self.age + 32, 255)
+            return None
+
+        accepted = None
+        length = self.age + positions[0]
+        ok = int(self.low <= length <= self.high)
+
+        # Waiting candidate
+        if self.pend:
+            if length <= self.high and not ok:
+                accepted = (self.ptotal, self.ppos)
+            self.pend = 0
+
+        # New candidate
+        if self.prev9 and ok:
+            total = self.prevlen + length
+            if len(positions) >= 2:
+                accepted = (total, self.age + 32)
+            else:
+                self.pend = 1
+                self.ptotal = total
+                self.ppos = self.age + 32
+
+        self.prev9 = int(ok and len(positions) == 1)
+        self.prevlen = min(length, 255)
+        self.age = 32 - positions[-1]
+        return accepted
+
+
 class TimingLoop:
     """Streaming model of ag_tr.
 
     step() takes one conditioned word and its defect flag and returns the
     results of that word. run() does the same over a block and returns
-    arrays. The DCO word of word n is on dco_word from the seventh edge
-    after the edge that captured word n (variant S, one word per cycle).
+    arrays. In variant S the DCO word of word n is on dco_word from edge
+    e + 8 and the lock flags from edge e + 7, e being the edge that
+    captured the word on adc_data.
     """
 
     def __init__(
         self,
         loop_gain=C.LOOP_GAIN_RESET,
-        lock_cfg=LOCK_CFG_RESET,
-        lock_time=LOCK_TIME_RESET,
+        lock_cfg=C.LOCK_CFG_RESET,
+        lock_time=C.LOCK_TIME_RESET,
         dco_init=C.DCO_INIT_RESET,
         dco_min=C.DCO_MIN_RESET,
         dco_max=C.DCO_MAX_RESET,
@@ -47,6 +120,7 @@ class TimingLoop:
         self.dco_min = dco_min
         self.dco_max = dco_max
         self.prefilter = prefilter
+        self.fields = lock_fields(lock_cfg, lock_time)
         self.reset()
 
     def load_committed(self, loop_gain):
@@ -54,60 +128,126 @@ class TimingLoop:
 
     def reset(self):
         """Run start values."""
+        f = self.fields
         self.gain = self.committed_gain
         self.x_last = [0, 0]  # x(4n-2), x(4n-1)
         self.d_last = 0  # d(4n-1)
-        self.age = 255
-        self.prev9 = 0
-        self.prevlen = 0
+
+        # Frequency detector
+        self.wide = RunTracker(f["run_lo"], min(f["run_hi"], RUN_LIMIT))
+        self.narrow = RunTracker(SYNC_LENGTH - f["run_tol"], SYNC_LENGTH + f["run_tol"])
         self.refok = 0
         self.tsync = 0
         self.miss = 0
-        self.flock = 0
-        self.plock = 0
-        self.score = 0
-        self.count = 0
+        self.adj = 0
+        self.altok = 0
+        self.altpos = 0
         self.good = 0
         self.bad = 0
-        self.integrator = self.dco_init * 256
-        self.q2_pipe = [0, 0]  # q2 of words n-2 and n-1
+        self.flock = 0
+        self.plock = 0
+
+        # Loop filter and event steps
+        self.integrator = self.dco_init * 65536
+        self.q0 = 0
+        self.m0 = 10000
+        self.q1 = 0
+        self.m1 = 10000
+        self.q2 = 0
         self.dco = self.dco_init
 
-    def _fields(self):
-        cfg = self.lock_cfg
-        time = self.lock_time
-        return {
-            "lo": cfg & 0xFF,
-            "hi": min((cfg >> 8) & 0xFF, 88),
-            "thr": (cfg >> 16) & 0xFF,
-            "ftol": 16 * ((cfg >> 24) & 0xF),
-            "coarse": (cfg >> 28) & 0x3,
-            "fine": (cfg >> 30) & 0x3,
-            "win": max(time & 0x3FF, 1),
-            "lock": (time >> 12) & 0xF,
-            "unlock": (time >> 16) & 0xF,
-            "miss": max((time >> 20) & 0xF, 1),
-        }
+    def _prefilter(self, x):
+        x0, x1, x2, x3 = (int(v) for v in x)
+        xm2, xm1 = self.x_last
+        self.x_last = [x2, x3]
+        if not self.prefilter:
+            return [xm1, x0, x1, x2]
 
-    def step(self, x, defect=0, marker=0, mask=0, fields=None):
+        # p(-1) of word 0 takes the formula with x(-2) = x(-1) = 0, not 0.
+        # The notes leave this open, and a zeroed input register gives it.
+        window = (xm2, xm1, x0, x1, x2, x3)
+        return [
+            window[k] + ((2 * window[k] - window[k - 1] - window[k + 1]) >> 2)
+            for k in range(1, 5)
+        ]
+
+    def _sync_timing(self, candidate, flock_before, plock_before):
+        """Sync timing steps 1 to 4. Returns the fine event error or None."""
+        f = self.fields
+        t = self.tsync + 32 - self.adj
+        self.adj = 0
+        self.altpos = min(self.altpos + 32, 32767)
+        event = None
+
+        # First reference
+        if not self.refok:
+            if candidate is not None:
+                self.refok = 1
+                self.tsync = candidate[1] - FRAME
+            return None
+
+        # Spacing check
+        confirmed = False
+        if candidate is not None:
+            total, pos = candidate
+            span = t - pos
+            dev = total - 144 - (span >> 7)
+            confirmed = abs(span) <= WINDOW and abs(dev) <= f["total_tol"]
+
+        passed = False
+        if confirmed:
+            if not plock_before and abs(span) > 4 * f["fine_dead"]:
+                event = span
+                self.adj = span >> 4
+            self.tsync = pos - FRAME
+            self.flock = 1
+            self.miss = 0
+            if abs(span) <= f["phase_tol"]:
+                self.good = min(self.good + 1, 15)
+                self.bad = 0
+            else:
+                self.bad = min(self.bad + 1, 15)
+                self.good = 0
+            if self.good >= f["lock_count"]:
+                self.plock = 1
+            if self.bad >= f["unlock_count"]:
+                self.plock = 0
+        elif t > WINDOW:
+            passed = True
+            if flock_before:
+                self.tsync = t - FRAME
+                self.miss = min(self.miss + 1, 15)
+            elif self.altok:
+                self.tsync = self.altpos - FRAME
+            else:
+                self.refok = 0
+            self.altok = 0
+        else:
+            self.tsync = t
+
+        # Alternate reference
+        if candidate is not None and not confirmed and not (passed and not flock_before):
+            self.altok = 1
+            self.altpos = candidate[1]
+
+        # Loss of lock
+        if self.flock and self.miss >= f["miss_count"]:
+            self.flock = 0
+            self.miss = 0
+            self.refok = 0
+        if not self.flock:
+            self.plock = 0
+        if not self.refok:
+            self.altok = 0
+        return event
+
+    def step(self, x, defect=0, marker=0, mask=0):
         """One valid word. x holds the four conditioned samples."""
-        f = fields or self._fields()
         if marker and (mask >> C.GRP_LOOP) & 1:
             self.gain = self.committed_gain
 
         # Prefilter, one sample late
-        x0, x1, x2, x3 = (int(v) for v in x)
-        xm2, xm1 = self.x_last
-        if self.prefilter:
-            p = [
-                2 * xm1 - ((xm2 + x0) >> 1),
-                2 * x0 - ((xm1 + x1) >> 1),
-                2 * x1 - ((x0 + x2) >> 1),
-                2 * x2 - ((x1 + x3) >> 1),
-            ]
-        else:
-            p = [xm1, x0, x1, x2]
-        self.x_last = [x2, x3]
+        p = self._prefilter(x)
         d = [self.d_last] + p
         self.d_last = p[3]
 
@@ -123,111 +263,44 @@ class TimingLoop:
                 errors.append(4 - fraction)
         phase_error = 0 if defect else sum(errors)
 
-        # Frequency detector, steps 1 to 3
+        # Run trackers and sync timing
         flock_before = self.flock
         plock_before = self.plock
-        age_before = self.age
-        sync = False
-        total = 0
-        if defect:
-            self.prev9 = 0
-            self.age = 255
-        elif not positions:
-            self.age = min(self.age + 32, 255)
-        else:
-            length = self.age + positions[0]
-            ok9 = f["lo"] <= length <= f["hi"]
-            sync = bool(self.prev9 and ok9)
-            total = self.prevlen + length
-            self.prev9 = int(ok9 and len(positions) == 1)
-            self.prevlen = min(length, 255)
-            self.age = 32 - positions[-1]
+        wide = self.wide.step(defect, positions)
+        narrow = self.narrow.step(defect, positions)
+        candidate = narrow if flock_before else wide
+        event = self._sync_timing(candidate, flock_before, plock_before)
 
-        # Step 4, sync handling. The reference point of a sync is at
-        # -age from the start of the word, with age as it was before step 3.
-        event = None
-        error = 0
-        span = self.tsync - age_before
-        if sync and self.refok and abs(span) <= WINDOW:
-            if not plock_before:
-                event = "fine"
-                error = span
-            self.tsync = age_before + 32 - FRAME
-            if abs(span) <= f["ftol"]:
-                self.flock = 1
-                self.miss = 0
-            else:
-                self.miss = min(self.miss + 1, 15)
-        elif sync and not flock_before:
-            event = "coarse"
-            error = _clampw(total - 144, -16, 16)
-            self.refok = 1
-            self.tsync = age_before + 32 - FRAME
-        elif self.refok:
-            t = min(self.tsync + 32, 16383)
-            if t > WINDOW:
-                if self.flock:
-                    self.tsync = t - FRAME
-                    self.miss = min(self.miss + 1, 15)
-                else:
-                    self.refok = 0
-            else:
-                self.tsync = t
-        if self.flock and self.miss >= f["miss"]:
-            self.flock = 0
-            self.miss = 0
-            self.refok = 0
+        # Event steps, oldest first. They advance on a defect word too, so
+        # a correction due there is lost rather than held for the next word.
+        due = self.q2
+        self.q2 = (self.q1 * self.m1) >> 2
+        self.q1 = self.q0 + ((self.q0 * self.q0) >> 18)
+        self.m1 = self.m0
+        self.q0 = ((-event) * EVENT_SCALE) >> 6 if event is not None else 0
+        self.m0 = 10000 + (self.integrator >> 16)
 
-        # Correction of the event, applied two words later
-        if event == "fine":
-            q1 = ((-error) * 1085) >> (6 + f["fine"])
-        elif event == "coarse":
-            q1 = ((-error) * 1820) >> f["coarse"]
-        else:
-            q1 = 0
-        q2 = (q1 * (10000 + (self.integrator >> 8))) >> 10
-
-        # Loop filter with the gains chosen by the lock before this word
+        # Loop step with the gains chosen by the lock before this word
         if plock_before:
             kp = (self.gain >> C.LG_KP_TRK) & 0xF
             ki = (self.gain >> C.LG_KI_TRK) & 0xF
         else:
             kp = (self.gain >> C.LG_KP_ACQ) & 0xF
             ki = (self.gain >> C.LG_KI_ACQ) & 0xF
-        due = self.q2_pipe[0]
-        self.q2_pipe = [self.q2_pipe[1], q2]
         if defect:
-            raw = self.integrator >> 8
+            raw = self.integrator >> 16
         else:
-            proportional = phase_error * (1 << (16 - kp))
+            proportional = phase_error * (1 << (24 - kp))
             integral = phase_error * (1 << (16 - ki))
-            raw = (self.integrator + proportional) >> 8
+            raw = (self.integrator + proportional) >> 16
             self.integrator = _clampw(
-                self.integrator + integral + due, self.dco_min * 256, self.dco_max * 256
+                self.integrator + integral + due,
+                self.dco_min * 65536,
+                self.dco_max * 65536,
             )
         self.dco = _clampw(raw, self.dco_min, self.dco_max)
         clamp_min = int(raw < self.dco_min)
         clamp_max = int(raw >= self.dco_min and raw > self.dco_max)
-
-        # Phase lock windows
-        if not defect:
-            self.score += sum(8 * abs(e) - f["thr"] for e in errors)
-            self.count += 1
-            if self.count >= f["win"]:
-                if self.score <= 0:
-                    self.good = min(self.good + 1, 15)
-                    self.bad = 0
-                else:
-                    self.bad = min(self.bad + 1, 15)
-                    self.good = 0
-                self.score = 0
-                self.count = 0
-                if self.good >= f["lock"]:
-                    self.plock = 1
-                if self.bad >= f["unlock"]:
-                    self.plock = 0
-        if not self.flock:
-            self.plock = 0
 
         return {
             "dco": self.dco,
@@ -236,8 +309,8 @@ class TimingLoop:
             "clamp_min": clamp_min,
             "clamp_max": clamp_max,
             "phase_error": phase_error,
+            "candidate": candidate,
             "event": event,
-            "event_error": error,
         }
 
     def run(self, x, defect=None, marker=None, mask=None):
@@ -249,10 +322,9 @@ class TimingLoop:
         masks = np.broadcast_to(np.asarray(0 if mask is None else mask), (nwords,))
         names = ("dco", "freq_lock", "phase_lock", "clamp_min", "clamp_max", "phase_error")
         out = {name: np.zeros(nwords, dtype=np.int64) for name in names}
-        fields = self._fields()
         rows = x.tolist()
         for n in range(nwords):
-            result = self.step(rows[n], int(defect[n]), int(marker[n]), int(masks[n]), fields)
+            result = self.step(rows[n], int(defect[n]), int(marker[n]), int(masks[n]))
             for name in names:
                 out[name][n] = result[name]
         return out

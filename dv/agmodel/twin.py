@@ -9,7 +9,7 @@ WINDOW = 1024.0
 SURVIVOR_BITS = 48
 SURVIVOR_MASK = (1 << SURVIVOR_BITS) - 1
 DECISION_DELAY = 11  # words between a trellis word and its survivor column
-DCO_LATENCY = C.LAT_COND + 4  # capture edge to dco_word, as the bit-exact model
+DCO_LATENCY = C.LAT_COND + 5  # capture edge to dco_word, as the bit-exact model
 
 
 def _field(value, shift, width=4):
@@ -130,7 +130,7 @@ class Twin:
         self.dc_gain = 2.0 ** -_field(gain, C.LG_DC)
         self.asym_step = 2.0 ** (8 - _field(gain, C.LG_ASYM))
         self.kp = (2.0 ** (8 - _field(gain, C.LG_KP_ACQ)), 2.0 ** (8 - _field(gain, C.LG_KP_TRK)))
-        self.ki = (2.0 ** (8 - _field(gain, C.LG_KI_ACQ)), 2.0 ** (8 - _field(gain, C.LG_KI_TRK)))
+        self.ki = (2.0 ** -_field(gain, C.LG_KI_ACQ), 2.0 ** -_field(gain, C.LG_KI_TRK))
 
         # conditioning
         self.dc = [0.0] * C.NLANE
@@ -145,22 +145,28 @@ class Twin:
         self.counter = 0
 
         # timing
+        cfg = self.lock_cfg
+        tolerance = _field(cfg, 16)
         self.x_last = [0.0, 0.0]
         self.d_last = 0.0
-        self.age = 255.0
-        self.prev9 = 0
-        self.prevlen = 0.0
+        wide = (_field(cfg, 0, 8), min(_field(cfg, 8, 8), 88))
+        narrow = (72 - tolerance, 72 + tolerance)
+        self.wide, self.narrow = (
+            dict(low=low, high=high, age=255.0, prev9=0, prevlen=0.0, pend=0, ptotal=0.0, ppos=0.0)
+            for low, high in (wide, narrow)
+        )
         self.refok = 0
         self.tsync = 0.0
         self.miss = 0
-        self.flock = 0
-        self.plock = 0
-        self.score = 0.0
-        self.count = 0
+        self.adj = 0.0
+        self.altok = 0
+        self.altpos = 0.0
         self.good = 0
         self.bad = 0
+        self.flock = 0
+        self.plock = 0
         self.integrator = self.dco_init
-        self.correction = [0.0, 0.0]
+        self.correction = [0.0, 0.0, 0.0]
 
         self.conditioned = []
         self.defects = []
@@ -211,31 +217,113 @@ class Twin:
         return y, defect
 
     # TIMING LOOP
-    def _timing(self, x, defect):
-        cfg = self.lock_cfg
-        low = _field(cfg, 0, 8)
-        high = min(_field(cfg, 8, 8), 88)
-        threshold = _field(cfg, 16, 8)
-        tolerance = 16 * _field(cfg, 24)
-        coarse_shift = _field(cfg, 28, 2)
-        fine_shift = _field(cfg, 30, 2)
-        window = max(_field(self.lock_time, 0, 10), 1)
-        lock_count = _field(self.lock_time, 12)
-        unlock_count = _field(self.lock_time, 16)
-        miss_count = max(_field(self.lock_time, 20), 1)
+    def _track(self, tracker, defect, positions):
+        """One word of a run tracker. Returns (total, distance) or None."""
+        tracker["ppos"] = min(tracker["ppos"] + 32.0, 1023.0)
+        if defect:
+            tracker.update(prev9=0, pend=0, age=255.0)
+            return None
+        if not positions:
+            tracker["age"] = min(tracker["age"] + 32.0, 255.0)
+            return None
+        accepted = None
+        length = tracker["age"] + positions[0]
+        ok = tracker["low"] <= length <= tracker["high"]
+        if tracker["pend"]:
+            if length <= tracker["high"] and not ok:
+                accepted = (tracker["ptotal"], tracker["ppos"])
+            tracker["pend"] = 0
+        if tracker["prev9"] and ok:
+            total = tracker["prevlen"] + length
+            if len(positions) >= 2:
+                accepted = (total, tracker["age"] + 32.0)
+            else:
+                tracker.update(pend=1, ptotal=total, ppos=tracker["age"] + 32.0)
+        tracker["prev9"] = int(ok and len(positions) == 1)
+        tracker["prevlen"] = min(length, 255.0)
+        tracker["age"] = 32.0 - positions[-1]
+        return accepted
 
+    def _sync(self, candidate, flock_before, plock_before):
+        """Sync timing of one word. Returns the spacing error of a fine event or None."""
+        cfg = self.lock_cfg
+        total_tol = _field(cfg, 20)
+        phase_tol = _field(cfg, 24)
+        fine_dead = _field(cfg, 28)
+        lock_count = max(_field(self.lock_time, 0), 1)
+        unlock_count = max(_field(self.lock_time, 4), 1)
+        miss_count = max(_field(self.lock_time, 8), 1)
+
+        t = self.tsync + 32.0 - self.adj
+        self.adj = 0.0
+        self.altpos = min(self.altpos + 32.0, 32767.0)
+        if not self.refok:
+            if candidate is not None:
+                self.refok = 1
+                self.tsync = candidate[1] - FRAME_EIGHTHS
+            return None
+
+        event = None
+        confirmed = False
+        if candidate is not None:
+            total, pos = candidate
+            span = t - pos
+            dev = total - SYNC_EIGHTHS - span * SYNC_EIGHTHS / FRAME_EIGHTHS
+            confirmed = abs(span) <= WINDOW and abs(dev) <= total_tol
+        passed = False
+        if confirmed:
+            if not plock_before and abs(span) > 4 * fine_dead:
+                event = span
+                self.adj = span / 16.0
+            self.tsync = pos - FRAME_EIGHTHS
+            self.flock = 1
+            self.miss = 0
+            if abs(span) <= phase_tol:
+                self.good, self.bad = min(self.good + 1, 15), 0
+            else:
+                self.good, self.bad = 0, min(self.bad + 1, 15)
+            if self.good >= lock_count:
+                self.plock = 1
+            if self.bad >= unlock_count:
+                self.plock = 0
+        elif t > WINDOW:
+            passed = True
+            if flock_before:
+                self.tsync = t - FRAME_EIGHTHS
+                self.miss = min(self.miss + 1, 15)
+            elif self.altok:
+                self.tsync = self.altpos - FRAME_EIGHTHS
+            else:
+                self.refok = 0
+            self.altok = 0
+        else:
+            self.tsync = t
+        if candidate is not None and not confirmed and not (passed and not flock_before):
+            self.altok = 1
+            self.altpos = candidate[1]
+
+        if self.flock and self.miss >= miss_count:
+            self.flock = 0
+            self.miss = 0
+            self.refok = 0
+        if not self.flock:
+            self.plock = 0
+        if not self.refok:
+            self.altok = 0
+        return event
+
+    def _timing(self, x, defect):
         x0, x1, x2, x3 = x
         xm2, xm1 = self.x_last
+        self.x_last = [x2, x3]
         if self.prefilter:
+            window = (xm2, xm1, x0, x1, x2, x3)
             p = [
-                2 * xm1 - (xm2 + x0) / 2,
-                2 * x0 - (xm1 + x1) / 2,
-                2 * x1 - (x0 + x2) / 2,
-                2 * x2 - (x1 + x3) / 2,
+                window[k] + (2 * window[k] - window[k - 1] - window[k + 1]) / 4
+                for k in range(1, 5)
             ]
         else:
             p = [xm1, x0, x1, x2]
-        self.x_last = [x2, x3]
         samples = [self.d_last] + p
         self.d_last = p[3]
 
@@ -253,59 +341,21 @@ class Twin:
         # frequency detector
         flock_before = self.flock
         plock_before = self.plock
-        age_before = self.age
-        sync = False
-        total = 0.0
-        if defect:
-            self.prev9 = 0
-            self.age = 255.0
-        elif not positions:
-            self.age = min(self.age + 32, 255.0)
-        else:
-            length = self.age + positions[0]
-            ok9 = low <= length <= high
-            sync = bool(self.prev9 and ok9)
-            total = self.prevlen + length
-            self.prev9 = int(ok9 and len(positions) == 1)
-            self.prevlen = min(length, 255.0)
-            self.age = 32 - positions[-1]
+        wide = self._track(self.wide, defect, positions)
+        narrow = self._track(self.narrow, defect, positions)
+        event = self._sync(narrow if flock_before else wide, flock_before, plock_before)
 
-        relative = 0.0
-        span = self.tsync - age_before
-        if sync and self.refok and abs(span) <= WINDOW:
-            if not plock_before:
-                relative = -span / FRAME_EIGHTHS / (1 << fine_shift)
-            self.tsync = age_before + 32 - FRAME_EIGHTHS
-            if abs(span) <= tolerance:
-                self.flock = 1
-                self.miss = 0
-            else:
-                self.miss = min(self.miss + 1, 15)
-        elif sync and not flock_before:
-            error = min(max(total - SYNC_EIGHTHS, -16.0), 16.0)
-            relative = -error / SYNC_EIGHTHS / (1 << coarse_shift)
-            self.refok = 1
-            self.tsync = age_before + 32 - FRAME_EIGHTHS
-        elif self.refok:
-            t = min(self.tsync + 32, 16383.0)
-            if t > WINDOW:
-                if self.flock:
-                    self.tsync = t - FRAME_EIGHTHS
-                    self.miss = min(self.miss + 1, 15)
-                else:
-                    self.refok = 0
-            else:
-                self.tsync = t
-        if self.flock and self.miss >= miss_count:
-            self.flock = 0
-            self.miss = 0
-            self.refok = 0
-        correction = relative * (10000.0 + self.integrator)
+        # The bit-exact loop adds the correction three words after the
+        # event, so the twin keeps that delay and drops only the rounding.
+        correction = 0.0
+        if event is not None:
+            relative = -event / FRAME_EIGHTHS
+            correction = relative / (1.0 - relative) * (10000.0 + self.integrator)
+        due = self.correction[0]
+        self.correction = self.correction[1:] + [correction]
 
         # loop filter
         gear = 1 if plock_before else 0
-        due = self.correction[0]
-        self.correction = [self.correction[1], correction]
         if defect:
             raw = self.integrator
         else:
@@ -313,28 +363,7 @@ class Twin:
             self.integrator = min(
                 max(self.integrator + phase_error * self.ki[gear] + due, self.dco_min), self.dco_max
             )
-        dco = min(max(raw, self.dco_min), self.dco_max)
-
-        # phase lock
-        if not defect:
-            self.score += sum(8 * abs(e) - threshold for e in errors)
-            self.count += 1
-            if self.count >= window:
-                if self.score <= 0:
-                    self.good = min(self.good + 1, 15)
-                    self.bad = 0
-                else:
-                    self.bad = min(self.bad + 1, 15)
-                    self.good = 0
-                self.score = 0.0
-                self.count = 0
-                if self.good >= lock_count:
-                    self.plock = 1
-                if self.bad >= unlock_count:
-                    self.plock = 0
-        if not self.flock:
-            self.plock = 0
-        return dco
+        return min(max(raw, self.dco_min), self.dco_max)
 
     # STREAM
     def push_words(self, samples):

@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.output import run_length_violations, unpack_tuser
-from agmodel.stream import StreamModel
+from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
 from test_model_helpers import pr_levels, rll_bits
 
 DOUBLE = 256  # coefficient 2.0, so half-scale samples meet the ideal levels
@@ -177,13 +177,13 @@ def test_register_reset_values():
     assert registers["DEFECT_TIME"] == 0x00400008
     assert registers["NCO_INIT"] == 0x4000
     assert registers["NCO_MAX"] == 0x8800
-    assert registers["PREFILTER"] == 1
+    assert registers["PREFILTER"] == 0
     assert registers["COEF5"] == 128 and registers["COEF0"] == 0
     assert registers["LEVEL0"] == 0xC0 and registers["LEVEL15"] == 64
-    assert registers["LOOP_GAIN"] == 0xCAC694
+    assert registers["LOOP_GAIN"] == 0xCA7643
     assert registers["ADAPT"] == 0x06A
-    assert registers["LOCK_CFG"] == 68 | (84 << 8) | (12 << 16) | (4 << 24)
-    assert registers["LOCK_TIME"] == 64 | (2 << 12) | (4 << 16) | (3 << 20)
+    assert registers["LOCK_CFG"] == 0x6F875440
+    assert registers["LOCK_TIME"] == 0x00000331
     assert StreamModel({"variant": 1}).registers()["HWCFG"] & 1 == 1
 
 
@@ -324,7 +324,7 @@ def test_closed_loop_noise_free_channel_locks_and_decodes():
 
     enable_edge = 1
     nwords = 6 * 1932 // 4 - 40
-    fe.run_closed_loop(front, controller, nwords, enable_edge=enable_edge)
+    fe.run_closed_loop(front, controller, nwords, enable_edge=enable_edge, latency=OFFSET_DCO)
     phase_lock = np.concatenate([o["phase_lock"] for o in outs])
     freq_lock = np.concatenate([o["freq_lock"] for o in outs])
     assert freq_lock[-1] == 1 and phase_lock[-1] == 1
@@ -344,6 +344,7 @@ def test_closed_loop_noise_free_channel_locks_and_decodes():
     assert np.sqrt((tail**2).mean()) < 0.03
 
 
+@pytest.mark.target
 @pytest.mark.parametrize("ppm", [40000, -40000])
 def test_target_lock_from_4_percent_at_20_db(ppm):
     # Requirement: frequency and phase lock within 8,000 channel bits from a
@@ -362,7 +363,7 @@ def test_target_lock_from_4_percent_at_20_db(ppm):
         outs.append(out)
         return out["dco"]
 
-    fe.run_closed_loop(front, controller, 8000 // 4 + 200)
+    fe.run_closed_loop(front, controller, 8000 // 4 + 200, latency=OFFSET_DCO)
     freq_lock = np.concatenate([o["freq_lock"] for o in outs])[: 8000 // 4]
     phase_lock = np.concatenate([o["phase_lock"] for o in outs])[: 8000 // 4]
     assert freq_lock.any(), "no frequency lock within 8,000 bits"
