@@ -77,8 +77,11 @@ module ag_tr_chk #(
   end
 
   // DCO WORD
+  // The word loads DCO_INIT at each disabled edge, so it shows the value of the cycle before
   ap_dco_init_while_disabled :
-  assert property (@(posedge clk) disable iff (!active) disabled_q |-> tr_dco_word == regs_dco_init);
+  assert property (@(posedge clk) disable iff (!active) disabled_q |-> tr_dco_word == $past(
+      regs_dco_init
+  ));
 
   ap_dco_within_clamps :
   assert property (@(posedge clk) disable iff (!active)

@@ -1,0 +1,14 @@
+`timescale 1fs / 1fs
+
+package ag_tb_pkg;
+  `include "ag_defs.vh"
+  `include "ag_regmap.vh"
+  `include "ag_py.svh"
+  `include "ag_frontend.svh"
+  `include "ag_apb_agent.svh"
+  `include "ag_regs_mirror.svh"
+  `include "ag_scoreboard.svh"
+  `include "ag_monitors.svh"
+  `include "ag_env.svh"
+  `include "ag_tests.svh"
+endpackage

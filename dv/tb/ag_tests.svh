@@ -1,0 +1,1036 @@
+// TEST BASE
+virtual class ag_test;
+  ag_env env;
+  string name;
+  int unsigned seed;
+
+  function new(string test_name, virtual ag_core_if core, virtual ag_apb_if apb_port,
+               virtual ag_axis_if axis, int unsigned seed_value);
+    name = test_name;
+    seed = seed_value;
+    env = new(core, apb_port, axis, seed_value);
+    env.test_name = test_name;
+  endfunction
+
+  pure virtual task body();
+
+  // settings that must be in place before the environment starts
+  virtual function void configure();
+  endfunction
+
+  task execute(output int status);
+    configure();
+    env.start();
+    body();
+    status = env.report(name) ? 0 : 1;
+  endtask
+
+  // DCO code of the nominal frequency of a channel rate
+  static function int dco_code(int rate_mbps);
+    return (rate_mbps * 1000 - 640_000 + 32) / 64;
+  endfunction
+
+  // MMSE coefficients of the model, committed while disabled
+  task load_mmse(int rate_mbps);
+    ag_vec_t coefficients;
+    ag_apb_status_e status;
+    bit ok;
+    coefficients = ag_py::call("mmse_coefficients", '{rate_mbps}, ok);
+    env.check(ok && coefficients.size() == AG_NTAP, "model MMSE coefficients not available");
+    if (!ok || coefficients.size() != AG_NTAP) return;
+    for (int i = 0; i < AG_NTAP; i++)
+      env.write_ok(AG_REG_COEF0 + 12'(4 * i), 32'(coefficients[i]) & 32'h3FF);
+    env.commit(4'b0001, status);
+    env.check(status == AG_APB_OK, "COMMIT of the MMSE set while disabled failed");
+  endtask
+
+  task stop_run();
+    env.enable(1'b0);
+    env.drain();
+  endtask
+endclass
+
+// END TO END, DIRECTED
+class ag_test_e2e_directed extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("e2e_directed", c, a, x, s);
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    env.time_limit_fs = 64'd40_000_000_000;
+    load_mmse(1600);
+    cfg = new(seed, 1600, 0);
+    cfg.snr_mdb = 20000;
+    cfg.nbits = 40000;
+    env.start_run(cfg, 15000);
+    env.wait_edges(4000);
+    stop_run();
+
+    // second run on the same channel position shows a clean restart
+    cfg = new(seed + 1, 1600, 0);
+    cfg.snr_mdb = 25000;
+    cfg.nbits = 20000;
+    env.start_run(cfg, 15000);
+    env.wait_edges(2000);
+    stop_run();
+    env.check(env.scoreboard.checked_beats > 5000, "too few beats compared");
+  endtask
+endclass
+
+// END TO END, RANDOM SCENARIOS
+class ag_scenario;
+  rand int unsigned    rate_mbps;
+  rand int             offset_ppm;
+  rand int             snr_mdb;
+  rand int unsigned    words;
+  rand ag_ready_mode_e ready_mode;
+  rand int unsigned    low_permille;
+  rand int             mark_asym_ppm;
+  rand int             amp_asym_ppm;
+  constraint rate_c {rate_mbps inside {[800 : 1600]};}
+  constraint offset_c {offset_ppm inside {[-40000 : 40000]};}
+  constraint snr_c {snr_mdb inside {[18000 : 30000]};}
+  constraint words_c {words inside {[300 : 2500]};}
+  constraint ready_c {low_permille inside {[0 : 600]};}
+  constraint asym_c {
+    mark_asym_ppm inside {[-80000 : 80000]};
+    amp_asym_ppm inside {[-150000 : 150000]};
+  }
+endclass
+
+class ag_test_e2e_random extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("e2e_random", c, a, x, s);
+  endfunction
+
+  virtual task body();
+    ag_scenario scenario;
+    ag_channel_cfg cfg;
+    env.time_limit_fs = 64'd80_000_000_000;
+    load_mmse(1600);
+    scenario = new();
+    for (int i = 0; i < 8; i++) begin
+      if (!scenario.randomize()) env.check(1'b0, "scenario randomization failed");
+      cfg = new(seed * 16 + i, scenario.rate_mbps, 0);
+      cfg.snr_mdb = scenario.snr_mdb;
+      cfg.ppm = scenario.offset_ppm;
+      cfg.mark_asym_ppm = scenario.mark_asym_ppm;
+      cfg.amp_asym_ppm = scenario.amp_asym_ppm;
+      cfg.nbits = scenario.words * 5 + 8000;
+      $display("INFO scenario %0d: %s offset %0d ppm, %0d words, ready %s", i, cfg.describe(),
+               scenario.offset_ppm, scenario.words, scenario.ready_mode.name());
+      env.sink.mode = scenario.ready_mode;
+      env.sink.low_permille = scenario.low_permille;
+      env.start_run(cfg, dco_code(scenario.rate_mbps));
+      env.wait_edges(scenario.words);
+      stop_run();
+    end
+  endtask
+endclass
+
+// FRONT END AGAINST THE PYTHON FRONT END
+// The DCO word comes from the testbench here, so no device is needed.
+class ag_test_fe_equal extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("fe_equal", c, a, x, s);
+  endfunction
+
+  virtual function void configure();
+    env.scoreboard.model_enabled = 1'b0;
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    ag_channel channel;
+    ag_rng rng;
+    ag_vec_t args;
+    ag_vec_t words;
+    bit ok;
+    int mismatches;
+    int code;
+    env.scoreboard.model_enabled = 1'b0;
+    env.time_limit_fs = 64'd40_000_000_000;
+    rng = new(seed);
+    cfg = new(seed, 1600, 0);
+    cfg.snr_mdb = 20000;
+    cfg.nbits = 40000;
+    channel = env.new_channel(cfg);
+    env.check(channel.ok, "channel could not be opened");
+    if (!channel.ok) return;
+    env.frontend.override_en   = 1'b1;
+    env.frontend.override_code = 15000;
+    env.wait_edges(4);
+    env.frontend.attach(channel);
+    env.frontend.log_en = 1'b1;
+    env.wait_edges(2);  // cycles 0 and 1 run at the reset code, as in the Python front end
+    code = 14200;
+    for (int i = 0; i < 8000; i++) begin
+      // random walk with clamped steps, as a loop would move it
+      if (rng.chance(200)) code += int'(rng.below(41)) - 20;
+      if (code < 1875) code = 1875;
+      if (code > 16250) code = 16250;
+      env.frontend.override_code = code;
+      env.wait_edges(1);
+    end
+    env.frontend.log_en = 1'b0;
+
+    // The log starts at the channel origin. Its codes are the ones applied
+    // per cycle, so the Python front end sees exactly the same instants.
+    args = '{channel.handle, env.frontend.log_codes.size()};
+    foreach (env.frontend.log_codes[i]) args.push_back(env.frontend.log_codes[i]);
+    words = ag_py::call("fe_sample", args, ok);
+    env.check(ok, "Python front end call failed");
+    if (!ok) return;
+    env.check(
+        words.size() == env.frontend.log_words.size(), $sformatf(
+        "Python front end returned %0d words for %0d", words.size(), env.frontend.log_words.size()
+        ));
+    mismatches = 0;
+    foreach (env.frontend.log_words[i]) begin
+      if (i >= words.size()) break;
+      if (env.frontend.log_words[i] != words[i][27:0]) begin
+        mismatches++;
+        if (mismatches <= 5)
+          $display(
+              "ERROR word %0d: testbench %h, Python %h",
+              i,
+              env.frontend.log_words[i],
+              words[i][27:0]
+          );
+      end
+    end
+    env.check(mismatches == 0, $sformatf(
+              "%0d of %0d sampled words differ from the Python front end",
+              mismatches,
+              env.frontend.log_words.size()
+              ));
+    env.check(env.frontend.log_words.size() == 8000, "front-end log has the wrong length");
+  endtask
+endclass
+
+// LOCK FROM A FREQUENCY OFFSET
+class ag_test_lock extends ag_test;
+  int rate_mbps;
+  int seeds;
+  int lock_bits;  // the requirement's lock time
+  int check_bits;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               int rate);
+    super.new($sformatf("lock_%0d", rate), c, a, x, s);
+    rate_mbps = rate;
+    seeds = 20;
+    lock_bits = 8000;
+    check_bits = 2000;
+  endfunction
+
+  virtual task body();
+    int failed;
+    load_mmse(rate_mbps);
+    env.time_limit_fs = 64'd2_000_000_000_000;
+    failed = 0;
+    for (int i = 0; i < seeds; i++) begin
+      for (int sign = -1; sign <= 1; sign += 2) begin
+        bit passed;
+        scenario(seed * 100 + i, sign * 40000, 50000, 50000, passed);
+        if (!passed) failed++;
+      end
+    end
+    env.check(failed == 0, $sformatf("%0d of %0d lock scenarios failed", failed, 2 * seeds));
+  endtask
+
+  // One run: lock by lock_bits from the start, then check_bits of data.
+  task automatic scenario_core(ag_channel_cfg cfg, int lock_at_bits, output bit passed);
+    longint deadline_fs;
+    longint end_fs;
+    logic [31:0] status_value;
+    ag_scoreboard board;
+    longint errors_before;
+    board = env.scoreboard;
+    errors_before = board.errors;
+    deadline_fs = longint'(lock_at_bits) * cfg.bit_fs();
+    end_fs = deadline_fs + longint'(check_bits) * cfg.bit_fs();
+    board.analysis_on = 1'b1;
+    board.clear_analysis(deadline_fs);
+    env.start_run(cfg, dco_code(cfg.rate_mbps));
+    while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
+    env.read_ok(AG_REG_STATUS, status_value);
+    env.check(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], $sformatf(
+              "%s: STATUS %h, not locked after %0d bits", cfg.describe(), status_value, lock_at_bits
+              ));
+    while (env.frontend.channel_time_fs() < end_fs) env.wait_edges(16);
+    env.wait_edges(AG_LAT_S + 4);
+    stop_run();
+    board.count_true_errors();
+    env.check(
+        board.nolock_after == 0, $sformatf(
+        "%s: %0d beats with NOLOCK after %0d bits", cfg.describe(), board.nolock_after, lock_at_bits
+        ));
+    env.check(board.bits_counted > check_bits * 9 / 10, $sformatf(
+              "%s: only %0d bits compared with the true data", cfg.describe(), board.bits_counted));
+    env.check(board.slips == 0, $sformatf(
+              "%s: %0d bit slips after lock", cfg.describe(), board.slips));
+    // A gross bound that separates a locked detector from a slipping one.
+    // The BER target itself is the job of the BER run.
+    env.check(board.bit_errors * 20 <= board.bits_counted, $sformatf(
+              "%s: %0d bit errors in %0d bits after lock",
+              cfg.describe(),
+              board.bit_errors,
+              board.bits_counted
+              ));
+    $display("INFO %s: %0d errors in %0d bits after %0d bits, %0d slips, alignment %0d",
+             cfg.describe(), board.bit_errors, board.bits_counted, lock_at_bits, board.slips,
+             board.alignment);
+    board.analysis_on = 1'b0;
+    passed = (board.errors == errors_before);
+  endtask
+
+  task automatic scenario(int unsigned channel_seed, int offset_ppm, int mark_ppm, int amp_ppm,
+                          output bit passed);
+    ag_channel_cfg cfg;
+    cfg = new(channel_seed, rate_mbps, offset_ppm);
+    cfg.mark_asym_ppm = mark_ppm;
+    cfg.amp_asym_ppm = amp_ppm;
+    cfg.nbits = lock_bits + check_bits + 4000;
+    scenario_core(cfg, lock_bits, passed);
+  endtask
+endclass
+
+// STEADY-STATE TIMING ERROR
+class ag_test_timing_rms extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("timing_rms", c, a, x, s);
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    longint settle_bits;
+    longint measure_bits;
+    real rms;
+    settle_bits = 20000;
+    measure_bits = 80000;
+    env.time_limit_fs = 64'd200_000_000_000;
+    load_mmse(1600);
+    cfg = new(seed, 1600, 0);
+    cfg.snr_mdb = 20000;
+    cfg.nbits = int'(settle_bits + measure_bits + 4000);
+    env.scoreboard.timing_from_fs = settle_bits * cfg.bit_fs();
+    env.start_run(cfg, 15000);
+    while (env.frontend.channel_time_fs() < (settle_bits + measure_bits) * cfg.bit_fs())
+      env.wait_edges(64);
+    stop_run();
+    rms = env.scoreboard.timing_rms();
+    $display("INFO timing error over %0d instants: RMS %f T, mean %f T",
+             env.scoreboard.timing_samples, rms, env.scoreboard.timing_mean());
+    env.check(env.scoreboard.timing_samples >= measure_bits * 9 / 10,
+              "too few sampling instants measured");
+    env.check(rms <= 0.03, $sformatf("RMS timing error %f T above 0.03 T", rms));
+  endtask
+endclass
+
+// FIXED LATENCY ACROSS RUNS, RESTARTS AND BACKPRESSURE
+// The scoreboard checks the schedule of every beat. This test varies what
+// surrounds it.
+class ag_test_latency extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("latency", c, a, x, s);
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    ag_rng rng;
+    int rates[3] = '{1600, 1200, 800};
+    rng = new(seed);
+    env.time_limit_fs = 64'd100_000_000_000;
+    load_mmse(1600);
+    for (int i = 0; i < 9; i++) begin
+      cfg = new(seed * 10 + i, rates[i%3], 0);
+      cfg.snr_mdb = 22000;
+      cfg.nbits = 16000;
+      case (i % 3)
+        0: env.sink.mode = AG_READY_ALWAYS;
+        1: env.sink.mode = AG_READY_RANDOM;
+        default: env.sink.mode = AG_READY_BURSTS;
+      endcase
+      env.sink.low_permille = 100 + rng.below(400);
+      cfg.ppm = int'(rng.below(40001)) - 20000;
+      env.start_run(cfg, dco_code(rates[i%3]));
+      env.wait_edges(200 + rng.below(1500));
+      if (i % 2 == 0) begin
+        // restart at once, behind a possibly held beat
+        env.enable(1'b0);
+        env.enable(1'b1);
+        env.wait_edges(300 + rng.below(500));
+      end
+      env.enable(1'b0);
+      if (i % 4 == 3) env.wait_edges(rng.below(30));
+      else env.drain();
+    end
+    env.drain();
+    env.check(env.scoreboard.checked_beats > 3000, "too few beats compared");
+  endtask
+endclass
+
+// BACKPRESSURE AND DROPS
+class ag_test_backpressure extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("backpressure", c, a, x, s);
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    logic [31:0] value;
+    env.time_limit_fs = 64'd60_000_000_000;
+    load_mmse(1600);
+    env.clear_drop_counter();
+    env.write_ok(AG_REG_INT_STATUS, 32'hFFFF_FFFF);
+    cfg = new(seed, 1600, 0);
+    cfg.snr_mdb = 22000;
+    cfg.nbits = 40000;
+    env.sink.mode = AG_READY_RANDOM;
+    env.sink.low_permille = 500;
+    env.start_run(cfg, 15000);
+    env.wait_edges(2000);
+    env.sink.mode = AG_READY_BURSTS;
+    env.sink.burst_max = 40;
+    env.wait_edges(2000);
+
+    // a stall longer than 255 beats saturates COUNT
+    env.sink.mode = AG_READY_HOLD_LOW;
+    env.wait_edges(600);
+    env.sink.mode = AG_READY_ALWAYS;
+    env.wait_edges(200);
+    env.sink.mode = AG_READY_RANDOM;
+    env.sink.low_permille = 900;
+    env.wait_edges(1500);
+    stop_run();
+    env.check_drop_counter("after random backpressure");
+    env.read_ok(AG_REG_INT_STATUS, value);
+    env.check(value[AG_IRQ_DROP], $sformatf("INT_STATUS %h has no DROP after drops", value));
+    env.check(env.out_monitor.gaps > 100, $sformatf("only %0d gap beats seen", env.out_monitor.gaps
+              ));
+    env.clear_drop_counter();
+    env.read_check(AG_REG_CNT_DROP, 0, "CNT_DROP after clear");
+  endtask
+endclass
+
+// SHADOW BANK AND COMMIT
+class ag_test_commit extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("commit", c, a, x, s);
+  endfunction
+
+  task write_coefficients(int scale_percent, output int errors);
+    ag_apb_status_e status;
+    errors = 0;
+    for (int i = 0; i < AG_NTAP; i++) begin
+      longint value;
+      value = ag_regs_mirror::signed_field(env.regs.committed[AG_REG_COEF0+4*i], AG_COEF_W);
+      value = (value * scale_percent) / 100;
+      env.write(AG_REG_COEF0 + 12'(4 * i), 32'(value) & 32'h3FF, status);
+      if (status != AG_APB_OK) errors++;
+    end
+  endtask
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    ag_apb_status_e status;
+    logic [31:0] value;
+    int errors;
+    env.time_limit_fs = 64'd200_000_000_000;
+    load_mmse(800);
+
+    // slow core clock and fast APB, so a commit stays pending for several accesses
+    env.apb.set_frequency_mhz(500);
+    env.apb.max_idle = 0;
+    cfg = new(seed, 800, 0);
+    cfg.snr_mdb = 22000;
+    cfg.nbits = 60000;
+    env.sink.mode = AG_READY_RANDOM;
+    env.sink.low_permille = 200;
+    env.start_run(cfg, dco_code(800));
+    env.wait_edges(800);
+
+    // SWAP UNDER TRAFFIC
+    write_coefficients(90, errors);
+    env.check(errors == 0, "shadow writes while idle failed");
+    env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_COMMIT);
+    env.commit(4'b0001, status);
+    env.check(status == AG_APB_OK, "COMMIT under traffic failed");
+    env.wait_edges(100);
+    env.read_ok(AG_REG_COMMIT_STATUS, value);
+    env.check(!value[AG_CS_PENDING] && value[AG_CS_MASK+:4] == 4'b0001, $sformatf(
+              "COMMIT_STATUS %h after the swap", value));
+    env.read_ok(AG_REG_INT_STATUS, value);
+    env.check(value[AG_IRQ_COMMIT], "INT_STATUS.COMMIT not set after a commit");
+
+    // BACK TO BACK, second one while pending
+    write_coefficients(95, errors);
+    env.commit(4'b0011, status, 1'b0);
+    env.check(status == AG_APB_OK, "first of two COMMITs failed");
+    begin
+      ag_apb_status_e second;
+      logic [31:0] unused;
+      env.apb.access(1'b1, AG_REG_COMMIT, 32'h1, 4'hF, unused, second);
+      env.check(second == AG_APB_SLVERR, $sformatf(
+                "second COMMIT while pending ended %s", second.name()));
+      if (second == AG_APB_SLVERR) ag_cover::hit("commit_refused_while_pending");
+      env.apb.access(1'b1, AG_REG_COEF0, 32'h5, 4'hF, unused, second);
+      env.check(second == AG_APB_SLVERR, $sformatf(
+                "shadow write while pending ended %s", second.name()));
+    end
+    env.resolve_commit();
+    env.wait_edges(200);
+
+    // DISABLE WHILE PENDING
+    write_coefficients(105, errors);
+    env.commit(4'b0001, status, 1'b0);
+    env.enable(1'b0);
+    env.resolve_commit();
+    env.read_ok(AG_REG_COMMIT_STATUS, value);
+    env.check(!value[AG_CS_PENDING], $sformatf("PENDING still set after disable: %h", value));
+    env.write_ok(AG_REG_COEF0 + 4, 32'h3);  // accepted again
+    env.drain();
+
+    // HALF-WRITTEN SHADOW BANK, the run starts from the committed set
+    write_coefficients(70, errors);
+    env.write_ok(AG_REG_LEVEL0 + 8, 32'h10);
+    env.enable(1'b1);
+    env.wait_edges(1000);
+
+    // COMMIT WHILE DISABLED
+    stop_run();
+    env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_COMMIT);
+    write_coefficients(100, errors);
+    env.commit(4'b0001, status);
+    env.check(status == AG_APB_OK, "COMMIT while disabled failed");
+    env.read_ok(AG_REG_COMMIT_STATUS, value);
+    env.check(!value[AG_CS_PENDING], "PENDING set by a COMMIT while disabled");
+    env.read_ok(AG_REG_INT_STATUS, value);
+    env.check(value[AG_IRQ_COMMIT], "INT_STATUS.COMMIT not set by a COMMIT while disabled");
+    env.enable(1'b1);
+    env.wait_edges(800);
+
+    // MASK ZERO
+    env.commit(4'b0000, status);
+    env.check(status == AG_APB_OK, "COMMIT with mask zero failed");
+    env.wait_edges(400);
+
+    // DISABLE WHILE TREADY IS LOW, the held beat stays until accepted
+    env.sink.mode = AG_READY_HOLD_LOW;
+    env.wait_edges(40);
+    env.enable(1'b0);
+    env.wait_edges(60);
+    env.enable(1'b1);
+    env.wait_edges(80);
+    env.sink.mode = AG_READY_ALWAYS;
+    env.wait_edges(400);
+    stop_run();
+  endtask
+endclass
+
+// COMMIT DURING A DEFECT, BLANK BURST AND RELOCK
+class ag_test_blank extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("blank", c, a, x, s);
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    ag_apb_status_e status;
+    logic [31:0] value;
+    longint blank_start;
+    longint blank_end;
+    bit defect_seen;
+    env.time_limit_fs = 64'd100_000_000_000;
+    load_mmse(1600);
+    blank_start = 12000;
+    blank_end = blank_start + 2000;
+    cfg = new(seed, 1600, 0);
+    cfg.snr_mdb = 20000;
+    cfg.blank_start = int'(blank_start);
+    cfg.blank_length = 2000;
+    cfg.nbits = int'(blank_end + 12000);
+    env.scoreboard.analysis_on = 1'b1;
+    env.scoreboard.clear_analysis((blank_end + 8000) * cfg.bit_fs());
+    cfg.ppm = 20000;
+    env.start_run(cfg, dco_code(1600));
+
+    // into the burst, then a commit while the defect is active
+    while (env.frontend.channel_time_fs() < (blank_start + 600) * cfg.bit_fs()) env.wait_edges(16);
+    defect_seen = 1'b0;
+    for (int i = 0; i < 8 && !defect_seen; i++) begin
+      env.read_ok(AG_REG_STATUS, value);
+      defect_seen = value[AG_ST_DEFECT];
+    end
+    env.check(defect_seen, "STATUS.DEFECT never set in the blank burst");
+    env.commit(4'b0100, status);
+    env.check(status == AG_APB_OK, "COMMIT during a defect failed");
+
+    while (env.frontend.channel_time_fs() < (blank_end + 8000) * cfg.bit_fs()) env.wait_edges(16);
+    env.read_ok(AG_REG_STATUS, value);
+    env.check(value[AG_ST_PHASE_LOCK] && !value[AG_ST_DEFECT], $sformatf(
+              "STATUS %h 8000 bits after the blank burst", value));
+    while (env.frontend.channel_time_fs() < (blank_end + 10000) * cfg.bit_fs()) env.wait_edges(16);
+    env.wait_edges(AG_LAT_S + 4);
+    stop_run();
+    env.scoreboard.count_true_errors();
+    env.check(env.scoreboard.nolock_after == 0, $sformatf(
+              "%0d beats with NOLOCK after relock time", env.scoreboard.nolock_after));
+    env.check(env.scoreboard.defect_beats > 0, "no beat carried DEFECT in the blank burst");
+    env.check(
+        env.scoreboard.slips == 0 && env.scoreboard.bit_errors * 20 <= env.scoreboard.bits_counted
+              && env.scoreboard.bits_counted > 1500,
+        $sformatf(
+        "after relock: %0d errors in %0d bits, %0d slips",
+        env.scoreboard.bit_errors,
+        env.scoreboard.bits_counted,
+        env.scoreboard.slips
+        ));
+  endtask
+endclass
+
+// EXTREME ASYMMETRY
+class ag_test_asym extends ag_test_lock;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new(c, a, x, s, 1600);
+    name = "asym";
+  endfunction
+
+  virtual task body();
+    int failed;
+    bit passed;
+    load_mmse(rate_mbps);
+    env.time_limit_fs = 64'd400_000_000_000;
+    failed = 0;
+    for (int i = 0; i < 4; i++) begin
+      // the extreme case and its mirror, each from both offsets
+      scenario(seed * 100 + i, (i % 2) ? 40000 : -40000, (i < 2) ? 250000 : -250000,
+               (i < 2) ? 200000 : -200000, passed);
+      if (!passed) failed++;
+    end
+    env.check(failed == 0, $sformatf("%0d of 4 asymmetry scenarios failed", failed));
+  endtask
+endclass
+
+// RESET OF EACH DOMAIN ALONE
+class ag_test_reset extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("reset", c, a, x, s);
+  endfunction
+
+  // every register back at its reset value
+  task check_reset_values(string what);
+    env.read_check(AG_REG_CTRL, 0, what);
+    env.read_check(AG_REG_DCO_INIT, 32'(AG_DCO_INIT_RESET), what);
+    env.read_check(AG_REG_TARGET, 32'(AG_TARGET_RESET), what);
+    env.read_check(AG_REG_COEF0 + 4 * AG_COEF_CENTER, 32'(AG_COEF_CENTER_RESET), what);
+    env.read_check(AG_REG_COEF0, 0, what);
+    env.read_check(AG_REG_LOOP_GAIN, 32'(AG_LOOP_GAIN_RESET), what);
+    env.read_check(AG_REG_COMMIT_STATUS, 0, what);
+    env.read_check(AG_REG_CNT_DROP, 0, what);
+    env.read_check(AG_REG_INT_ENABLE, 0, what);
+  endtask
+
+  // Waits until the bridge answers again after a core reset.
+  task wait_ready();
+    logic [31:0] value;
+    ag_apb_status_e status;
+    for (int i = 0; i < 50; i++) begin
+      env.read(AG_REG_ID, value, status);
+      if (status == AG_APB_OK) return;
+    end
+    env.check(1'b0, "bridge never answered after the core reset");
+  endtask
+
+  // Core reset in mid-traffic with a write in flight, then a write in the
+  // first pclk cycle after the reset ends.
+  task core_reset_case(int pclk_mhz);
+    ag_channel_cfg cfg;
+    ag_apb_status_e status;
+    ag_apb_status_e first;
+    logic [31:0] value;
+    logic [31:0] unused;
+    env.apb.set_frequency_mhz(pclk_mhz);
+    cfg = new(seed + pclk_mhz, 1600, 0);
+    cfg.snr_mdb = 22000;
+    cfg.nbits = 20000;
+    env.sink.mode = AG_READY_RANDOM;
+    env.start_run(cfg, 15000);
+    env.write_ok(AG_REG_INT_ENABLE, 32'h1F);
+    env.wait_edges(600);
+    fork
+      env.apb.access(1'b1, AG_REG_INT_ENABLE, 32'h3, 4'hF, unused, status);
+      begin
+        wait (env.apb_vif.psel && env.apb_vif.penable);
+        @(env.apb.fall);
+        env.core_reset(20_000_000);
+      end
+    join
+    // Either outcome is legal. The write must leave no effect, which the
+    // reset values below show.
+    env.check(status == AG_APB_SLVERR || status == AG_APB_OK, $sformatf(
+              "write in flight across rst_n ended %s at %0d MHz", status.name(), pclk_mhz));
+    ag_cover::hit($sformatf("core_reset_access_in_flight_pclk_%0d", pclk_mhz));
+    env.check(!env.core_vif.adc_en && !env.axis_vif.tvalid && !env.core_vif.irq,
+              "adc_en, tvalid or irq high after rst_n");
+    env.check(env.core_vif.dco_word == 15000, "dco_word not 15000 after rst_n");
+
+    // first cycle after the reset: either outcome, and it is consistent
+    env.apb.max_idle = 0;
+    @(env.apb.fall);
+    env.write(AG_REG_DCO_INIT, 32'd9000, first);
+    env.apb.max_idle = 3;
+    ag_cover::hit(
+        first == AG_APB_OK ? "first_access_after_core_reset_ok"
+                                     : "first_access_after_core_reset_error");
+    wait_ready();
+    env.read_ok(AG_REG_DCO_INIT, value);
+    if (first == AG_APB_OK) begin
+      env.check(value == 9000, $sformatf("write after rst_n ended OK but DCO_INIT reads %0d", value
+                ));
+      env.write_ok(AG_REG_DCO_INIT, 32'(AG_DCO_INIT_RESET));
+    end else begin
+      env.check(first == AG_APB_SLVERR, $sformatf("write after rst_n ended %s", first.name()));
+      env.check(value == 32'(AG_DCO_INIT_RESET), $sformatf(
+                "write after rst_n ended SLVERR but DCO_INIT reads %0d", value));
+    end
+    check_reset_values($sformatf("after rst_n at %0d MHz", pclk_mhz));
+    env.wait_edges(AG_LAT_S + 8);
+  endtask
+
+  // APB reset in mid-traffic: the stream must not notice.
+  task apb_reset_case(int pclk_mhz);
+    ag_channel_cfg cfg;
+    ag_apb_status_e status;
+    logic [31:0] value;
+    logic [31:0] unused;
+    longint resets_before;
+    env.apb.set_frequency_mhz(pclk_mhz);
+    cfg = new(seed + 7 * pclk_mhz, 1600, 0);
+    cfg.snr_mdb = 22000;
+    cfg.nbits = 20000;
+    env.sink.mode = AG_READY_BURSTS;
+    env.start_run(cfg, 15000);
+    env.wait_edges(500);
+    resets_before = env.in_monitor.resets;
+    fork
+      env.apb.access(1'b1, AG_REG_COEF0 + 4, 32'h22, 4'hF, unused, status);
+      begin
+        wait (env.apb_vif.psel && env.apb_vif.penable);
+        @(env.apb.fall);
+        env.apb_reset(30_000_000);
+      end
+    join
+    env.check(status == AG_APB_ABANDONED, "access across presetn was not abandoned");
+    env.apb.max_idle = 0;
+    @(env.apb.fall);
+    env.read(AG_REG_ID, value, status);
+    env.apb.max_idle = 3;
+    env.check(status == AG_APB_OK && value == AG_ID_VALUE, $sformatf(
+              "first access after presetn ended %s with %h", status.name(), value));
+    env.read_ok(AG_REG_COEF0 + 4, value);
+    env.check(value == 32'h22 || value == env.regs.shadow[AG_REG_COEF0+4], $sformatf(
+              "abandoned shadow write left %h", value));
+    env.regs.shadow[AG_REG_COEF0+4] = value;
+    env.read_ok(AG_REG_CTRL, value);
+    env.check(value == 1, "CTRL lost by presetn");
+    env.wait_edges(800);
+    env.check(env.in_monitor.resets == resets_before, "the core saw a reset");
+    stop_run();
+  endtask
+
+  // A request left high across a short core reset is not performed.
+  task short_reset_case();
+    ag_apb_status_e status;
+    logic [31:0] unused;
+    logic [31:0] value;
+    env.apb.set_frequency_mhz(50);
+    fork
+      env.write(AG_REG_DCO_INIT, 32'd12345, status);
+      begin
+        wait (env.apb_vif.psel && env.apb_vif.penable);
+        #(3_000_000);
+        env.core_reset(3_000_000);
+      end
+    join
+    env.check(status == AG_APB_SLVERR || status == AG_APB_OK, $sformatf(
+              "write across a 3 ns rst_n ended %s", status.name()));
+    ag_cover::hit(status == AG_APB_OK ? "short_reset_write_ok" : "short_reset_write_error");
+    wait_ready();
+    env.read_ok(AG_REG_DCO_INIT, value);
+    env.check(value == 32'(AG_DCO_INIT_RESET), $sformatf("DCO_INIT %0d after a short reset", value
+              ));
+    env.wait_edges(20);
+    env.check(env.core_vif.dco_word == 15000, "dco_word moved after a short reset");
+  endtask
+
+  virtual task body();
+    env.time_limit_fs = 64'd100_000_000_000;
+    load_mmse(1600);
+    core_reset_case(100);
+    load_mmse(1600);
+    core_reset_case(600);
+    load_mmse(1600);
+    apb_reset_case(100);
+    apb_reset_case(600);
+    short_reset_case();
+  endtask
+endclass
+
+// EVERY ERROR RESPONSE
+class ag_test_apb_errors extends ag_test;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("apb_errors", c, a, x, s);
+  endfunction
+
+  task expect_error(bit write, logic [11:0] address, string what);
+    ag_apb_status_e status;
+    logic [31:0] value;
+    env.apb.access(write, address, 32'hA5A5_5A5A, 4'hF, value, status);
+    env.check(status == AG_APB_SLVERR, $sformatf("%s at %h ended %s", what, address, status.name()
+              ));
+    env.check(value == 0, $sformatf("%s at %h returned data %h", what, address, value));
+  endtask
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    ag_apb_status_e status;
+    logic [31:0] value;
+    logic [31:0] unused;
+    logic [11:0] unmapped[6] = '{12'h00C, 12'h024, 12'h060, 12'h12C, 12'h2C0, 12'hFFC};
+    env.time_limit_fs = 64'd40_000_000_000;
+
+    // IDENTIFICATION
+    env.read_check(AG_REG_ID, AG_ID_VALUE, "ID");
+    env.read_check(AG_REG_VERSION, AG_VERSION_VALUE, "VERSION");
+    env.read_check(AG_REG_HWCFG, (32'd16 << 20) | (32'd11 << 12) | (32'd4 << 8), "HWCFG");
+
+    // RESET VALUES of the static and shadow registers
+    foreach (env.regs.static_value[address])
+      env.read_check(12'(address), env.regs.static_value[address], "reset value");
+    foreach (env.regs.shadow[address])
+      env.read_check(12'(address), env.regs.shadow[address], "reset value");
+    env.read_check(AG_REG_CTRL, 0, "reset value");
+    env.read_check(AG_REG_COMMIT_STATUS, 0, "reset value");
+    env.read_check(AG_REG_STATUS, 0, "reset value");
+    env.read_check(AG_REG_INT_STATUS, 0, "reset value");
+
+    // UNMAPPED AND MISALIGNED
+    foreach (unmapped[i]) begin
+      expect_error(1'b0, unmapped[i], "read of an unmapped address");
+      expect_error(1'b1, unmapped[i], "write of an unmapped address");
+    end
+    expect_error(1'b1, AG_REG_DCO_INIT + 1, "misaligned write");
+    expect_error(1'b0, AG_REG_DCO_INIT + 2, "misaligned read");
+    env.read_check(AG_REG_DCO_INIT, 32'(AG_DCO_INIT_RESET), "DCO_INIT after a misaligned write");
+
+    // STATUS WRITES
+    expect_error(1'b1, AG_REG_ID, "write of a status register");
+    expect_error(1'b1, AG_REG_STATUS, "write of a status register");
+    expect_error(1'b1, AG_REG_COMMIT_STATUS, "write of a status register");
+    expect_error(1'b1, AG_REG_WORD_COUNT, "write of a status register");
+    expect_error(1'b1, AG_REG_CNT_DROP, "write of a status register");
+    env.read_check(AG_REG_ID, AG_ID_VALUE, "ID after a write");
+
+    // READS OF WRITE-ONLY COMMANDS
+    env.read_check(AG_REG_COMMIT, 0, "COMMIT read");
+    env.read_check(AG_REG_CNT_CLEAR, 0, "CNT_CLEAR read");
+
+    // BYTE STROBES
+    env.write(AG_REG_DEFECT_TIME, 32'h1122_3344, status, 4'b0101);
+    env.check(status == AG_APB_OK, "strobed write failed");
+    env.read_check(AG_REG_DEFECT_TIME, env.regs.static_value[AG_REG_DEFECT_TIME], "strobed write");
+    env.write(AG_REG_COEF0 + 8, 32'hFFFF_FF80, status, 4'b0010);
+    env.read_check(AG_REG_COEF0 + 8, env.regs.shadow[AG_REG_COEF0+8], "strobed shadow write");
+    env.write_ok(AG_REG_DEFECT_TIME, 32'(AG_DEFECT_TIME_RESET));
+
+    // STATIC WHILE ENABLED
+    load_mmse(1600);
+    cfg = new(seed, 1600, 0);
+    cfg.snr_mdb = 22000;
+    cfg.nbits = 10000;
+    env.start_run(cfg, 15000);
+    env.wait_edges(100);
+    expect_error(1'b1, AG_REG_DCO_INIT, "static write while enabled");
+    expect_error(1'b1, AG_REG_TARGET, "static write while enabled");
+    expect_error(1'b1, AG_REG_PREFILTER, "static write while enabled");
+    env.read_check(AG_REG_DCO_INIT, 32'(15000), "DCO_INIT after a refused write");
+    stop_run();
+
+    // CORE NOT READY
+    env.core_vif.rst_n = 1'b0;
+    env.apb.access(1'b0, AG_REG_ID, '0, 4'h0, value, status);
+    env.check(status == AG_APB_SLVERR, $sformatf("read while in core reset ended %s", status.name()
+              ));
+    env.write(AG_REG_DCO_INIT, 32'd7000, status);
+    env.check(status == AG_APB_SLVERR, $sformatf("write while in core reset ended %s", status.name()
+              ));
+    env.core_vif.rst_n = 1'b1;
+    env.regs.reset();
+    for (int i = 0; i < 40; i++) begin
+      env.read(AG_REG_ID, value, status);
+      if (status == AG_APB_OK) break;
+    end
+    env.read_check(AG_REG_DCO_INIT, 32'(AG_DCO_INIT_RESET), "DCO_INIT after a write in reset");
+  endtask
+endclass
+
+// BER OVER A STRETCH OF THE MILLION BITS
+// One job of the BER target: a preamble of 32 frames, then the counted
+// frames. The Python BER counter aligns and counts the detected bits, and
+// runs the floating-point twin on the same channel for the verdict step.
+class ag_test_ber extends ag_test;
+  localparam int PreambleFrames = 32;
+  localparam int FrameBits = 1932;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("ber_job", c, a, x, s);
+  endfunction
+
+  virtual function void configure();
+    if (!$value$plusargs("BER_MODEL=%d", env.scoreboard.model_enabled))
+      env.scoreboard.model_enabled = 1'b0;
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    ag_vec_t args;
+    ag_vec_t report;
+    ag_scoreboard board;
+    bit ok;
+    int bits;
+    int counted_frames;
+    int file;
+    string out_name;
+    longint stop_fs;
+    board = env.scoreboard;
+    if (!$value$plusargs("BER_BITS=%d", bits)) bits = 250000;
+    if (!$value$plusargs("BER_OUT=%s", out_name)) out_name = "ber_result.txt";
+    counted_frames = (bits + FrameBits - 1) / FrameBits;
+    env.time_limit_fs = longint'(PreambleFrames + counted_frames + 4) * FrameBits * 64'd700_000;
+    load_mmse(1600);
+    cfg = new(seed, 1600, 0);
+    cfg.nbits = (PreambleFrames + counted_frames + 2) * FrameBits;
+    board.analysis_on = 1'b1;
+    board.clear_analysis(64'h7FFF_FFFF_FFFF_FFFF);
+    board.ber_on = 1'b1;
+    board.ber_first_bit = PreambleFrames * FrameBits;
+    env.start_run(cfg, 15000);
+    if (!env.channel.ok) return;
+    stop_fs = longint'(PreambleFrames + counted_frames + 1) * FrameBits * cfg.bit_fs();
+    while (env.frontend.channel_time_fs() < stop_fs) env.wait_edges(256);
+    env.wait_edges(AG_LAT_S + 4);
+    stop_run();
+    env.check(board.ber_breaks == 0, $sformatf(
+              "%0d breaks in the detected bit stream", board.ber_breaks));
+
+    args = '{
+        env.channel.handle,
+        PreambleFrames,
+        counted_frames,
+        board.ber_start,
+        board.ber_first_sample,
+        board.ber_bits.size()
+    };
+    foreach (board.ber_bits[i]) args.push_back(board.ber_bits[i]);
+    report = ag_py::call("ber_count", args, ok);
+    env.check(ok && report.size() >= 8, "BER counting or the floating-point twin failed");
+    file = $fopen(out_name, "w");
+    if (ok && report.size() >= 8) begin
+      $fdisplay(file, "seed %0d bits %0d errors %0d slips %0d unaligned %0d", seed, report[0],
+                report[1], report[2], report[3]);
+      $fdisplay(file, "twin_bits %0d twin_errors %0d twin_slips %0d twin_unaligned %0d", report[4],
+                report[5], report[6], report[7]);
+      $display(
+          "INFO BER job: %0d errors in %0d bits, %0d slips, %0d frames unaligned; twin %0d in %0d",
+          report[1], report[0], report[2], report[3], report[5], report[4]);
+    end else $fdisplay(file, "seed %0d failed", seed);
+    $fclose(file);
+  endtask
+endclass
+
+// TEST SELECTION
+class ag_test_select;
+  static function string test_name();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "e2e_directed";
+    return name;
+  endfunction
+
+  static function ag_test create(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x);
+    int unsigned seed;
+    ag_test_lock lock;
+    ag_test_e2e_directed e2e_directed;
+    ag_test_e2e_random e2e_random;
+    ag_test_fe_equal fe_equal;
+    ag_test_timing_rms timing_rms;
+    ag_test_latency latency;
+    ag_test_backpressure backpressure;
+    ag_test_commit commit;
+    ag_test_blank blank;
+    ag_test_asym asym;
+    ag_test_reset reset;
+    ag_test_apb_errors apb_errors;
+    ag_test_ber ber;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    case (test_name())
+      "e2e_directed": begin
+        e2e_directed = new(c, a, x, seed);
+        return e2e_directed;
+      end
+      "e2e_random": begin
+        e2e_random = new(c, a, x, seed);
+        return e2e_random;
+      end
+      "fe_equal": begin
+        fe_equal = new(c, a, x, seed);
+        return fe_equal;
+      end
+      "lock_1600", "lock_1200", "lock_800": begin
+        int rate;
+        rate = (test_name() == "lock_1600") ? 1600 : (test_name() == "lock_1200") ? 1200 : 800;
+        lock = new(c, a, x, seed, rate);
+        return lock;
+      end
+      "timing_rms": begin
+        timing_rms = new(c, a, x, seed);
+        return timing_rms;
+      end
+      "latency": begin
+        latency = new(c, a, x, seed);
+        return latency;
+      end
+      "backpressure": begin
+        backpressure = new(c, a, x, seed);
+        return backpressure;
+      end
+      "commit": begin
+        commit = new(c, a, x, seed);
+        return commit;
+      end
+      "blank": begin
+        blank = new(c, a, x, seed);
+        return blank;
+      end
+      "asym": begin
+        asym = new(c, a, x, seed);
+        return asym;
+      end
+      "reset": begin
+        reset = new(c, a, x, seed);
+        return reset;
+      end
+      "apb_errors": begin
+        apb_errors = new(c, a, x, seed);
+        return apb_errors;
+      end
+      "ber": begin
+        ber = new(c, a, x, seed);
+        return ber;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass

@@ -1,0 +1,131 @@
+# Top-level testbench, variant S. Included from the top Makefile.
+
+BUILD ?= build
+PYTHON ?= python3
+
+TB_DIR := $(BUILD)/tb
+TB_OBJ := $(TB_DIR)/obj
+TB_FE_OBJ := $(TB_DIR)/obj_fe
+TB_BIN := $(TB_OBJ)/ag_tb
+TB_FE_BIN := $(TB_FE_OBJ)/ag_tb_fe
+TB_RTL_F := rtl/ag_prml_s.f
+TB_TIMEOUT ?= 1200
+
+TB_SOURCES := \
+	dv/tb/ag_core_if.sv \
+	dv/tb/ag_apb_if.sv \
+	dv/tb/ag_axis_if.sv \
+	dv/tb/ag_tb_pkg.sv \
+	dv/tb/ag_tb_top.sv
+TB_HEADERS := $(wildcard dv/tb/*.svh) rtl/include/ag_defs.vh rtl/include/ag_regmap.vh
+TB_DPI := dv/dpi/ag_py_bridge.c
+TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+
+TB_PY_CFLAGS := $(shell python3-config --includes)
+TB_PY_LDFLAGS := $(shell python3-config --ldflags --embed)
+
+TB_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1fs/1fs --top-module ag_tb_top \
+	--x-assign unique --x-initial unique \
+	+incdir+rtl/include +incdir+dv/tb \
+	-CFLAGS "$(TB_PY_CFLAGS)" -LDFLAGS "$(TB_PY_LDFLAGS)"
+
+# Every run starts registers from random values and uses fixed seeds.
+TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
+
+TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 \
+	timing_rms latency backpressure commit blank asym reset apb_errors
+
+.PHONY: tb-build tb-fe-build tb-lint test-top ber $(addprefix test-,$(TB_TESTS))
+
+tb-build: $(TB_BIN)
+
+# Lint of the testbench alone, without the device.
+tb-lint:
+	verilator --lint-only -Wall --timing --timescale 1fs/1fs +define+AG_TB_NO_DUT \
+		+incdir+rtl/include +incdir+dv/tb --top-module ag_tb_top dv/tb/ag_tb.vlt $(TB_SOURCES)
+	slang --timescale 1fs/1fs -DAG_TB_NO_DUT -I rtl/include -I dv/tb --top ag_tb_top \
+		$(TB_SOURCES)
+	verible-verilog-lint $(wildcard dv/tb/*.sv dv/tb/*.svh)
+	for f in $(wildcard dv/tb/*.sv dv/tb/*.svh); do verible-verilog-format --verify $$f || exit 1; done
+
+tb-fe-build: $(TB_FE_BIN)
+
+$(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI) $(TB_CHECKERS) $(TB_RTL_F)
+	mkdir -p $(TB_OBJ)
+	verilator $(TB_VFLAGS) -Mdir $(TB_OBJ) -o ag_tb \
+		-f $(TB_RTL_F) $(TB_CHECKERS) $(TB_SOURCES) $(TB_DPI)
+
+# The front-end comparison needs no device.
+$(TB_FE_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI)
+	mkdir -p $(TB_FE_OBJ)
+	verilator $(TB_VFLAGS) +define+AG_TB_NO_DUT -Mdir $(TB_FE_OBJ) -o ag_tb_fe \
+		$(TB_SOURCES) $(TB_DPI)
+
+# one run of the testbench: name, binary, seed
+tb_run = dv/run_test.sh test-$(1) timeout $(TB_TIMEOUT) $(2) $(TB_RUN_ARGS) \
+	+TEST=$(1) +SEED=$(3) +CHANNEL_DIR=$(TB_DIR)/channels/$(1)
+
+TB_SEED_fe_equal := 11
+TB_SEED_e2e_directed := 1
+TB_SEED_e2e_random := 2
+TB_SEED_lock_1600 := 3
+TB_SEED_lock_1200 := 4
+TB_SEED_lock_800 := 5
+TB_SEED_timing_rms := 6
+TB_SEED_latency := 7
+TB_SEED_backpressure := 8
+TB_SEED_commit := 9
+TB_SEED_blank := 10
+TB_SEED_asym := 12
+TB_SEED_reset := 13
+TB_SEED_apb_errors := 14
+
+TB_JOBS ?= 2
+
+.PHONY: $(addprefix tb-run-,$(TB_TESTS))
+
+# A build that fails leaves no binary, so its tests fail with a FAIL line.
+tb-run-fe_equal:
+	$(call tb_run,fe_equal,$(TB_FE_BIN),$(TB_SEED_fe_equal))
+
+$(addprefix tb-run-,$(filter-out fe_equal,$(TB_TESTS))): tb-run-%:
+	$(call tb_run,$*,$(TB_BIN),$(TB_SEED_$*))
+
+test-fe_equal:
+	$(MAKE) --no-print-directory tb-fe-build || true
+	$(MAKE) --no-print-directory tb-run-fe_equal
+
+$(addprefix test-,$(filter-out fe_equal,$(TB_TESTS))): test-%:
+	$(MAKE) --no-print-directory tb-build || true
+	$(MAKE) --no-print-directory tb-run-$*
+
+# Builds once, then runs every test in TB_JOBS parallel jobs, each to the
+# end even after a failure.
+test-top:
+	$(MAKE) --no-print-directory tb-build || true
+	$(MAKE) --no-print-directory tb-fe-build || true
+	$(MAKE) --no-print-directory -k -j $(TB_JOBS) $(addprefix tb-run-,$(TB_TESTS))
+
+# BER over a million bits in parallel jobs of BER_BITS each, then one
+# verdict against the floating-point twin.
+BER_JOBS ?= 4
+BER_BITS ?= 250000
+BER_DIR := $(BUILD)/ber
+BER_IDS := $(shell seq 1 $(BER_JOBS))
+
+.PHONY: ber-jobs $(addprefix ber-job-,$(BER_IDS))
+
+ber:
+	$(MAKE) --no-print-directory tb-build
+	rm -rf $(BER_DIR) && mkdir -p $(BER_DIR)
+	$(MAKE) --no-print-directory -j $(BER_JOBS) -k ber-jobs || true
+	dv/run_test.sh ber $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_DIR) $(BER_JOBS)
+
+ber-jobs: $(addprefix ber-job-,$(BER_IDS))
+
+$(addprefix ber-job-,$(BER_IDS)): ber-job-%:
+	mkdir -p $(BER_DIR)
+	timeout 7200 $(TB_BIN) $(TB_RUN_ARGS) +TEST=ber +SEED=$$((100 + $*)) \
+		+CHANNEL_DIR=$(BER_DIR)/channels$* +BER_BITS=$(BER_BITS) \
+		+BER_OUT=$(BER_DIR)/job$*.txt > $(BER_DIR)/job$*.log 2>&1
