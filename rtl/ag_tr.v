@@ -174,6 +174,7 @@ module ag_tr (
   );
 
   // SYNC SPACING AND LOCK
+  wire              tr_phase_settled;
   wire              tr_event_s4;
   wire [SPAN_W-1:0] tr_event_err_s4;
 
@@ -197,7 +198,8 @@ module ag_tr (
       .tr_event_s4        (tr_event_s4),
       .tr_event_err_s4    (tr_event_err_s4),
       .tr_freq_lock       (tr_freq_lock),
-      .tr_phase_lock      (tr_phase_lock)
+      .tr_phase_lock      (tr_phase_lock),
+      .tr_phase_settled   (tr_phase_settled)
   );
 
   // LOOP FILTER AND DCO WORD
@@ -215,6 +217,7 @@ module ag_tr (
       .tr_defect_s3    (tr_defect_s3),
       .tr_marker_s3    (tr_marker_s3),
       .tr_phase_lock   (tr_phase_lock),
+      .tr_phase_settled(tr_phase_settled),
       .tr_event_s4     (tr_event_s4),
       .tr_event_err_s4 (tr_event_err_s4),
       .tr_dco_word     (tr_dco_word),

@@ -13,6 +13,7 @@ module ag_tr_loop (
     tr_defect_s3,
     tr_marker_s3,
     tr_phase_lock,
+    tr_phase_settled,
     tr_event_s4,
     tr_event_err_s4,
     tr_dco_word,
@@ -49,6 +50,7 @@ module ag_tr_loop (
   input wire tr_defect_s3;
   input wire tr_marker_s3;
   input wire tr_phase_lock;
+  input wire tr_phase_settled;
   input wire tr_event_s4;
   input wire [SPAN_W-1:0] tr_event_err_s4;
   output reg [AG_DCO_W-1:0] tr_dco_word;
@@ -61,15 +63,26 @@ module ag_tr_loop (
   reg  [4*AG_GAIN_W-1:0] tr_gain_q;
   wire [4*AG_GAIN_W-1:0] tr_gain_s3;
   wire                   tr_gain_load;
+  wire [  AG_GAIN_W-1:0] tr_kp_trk_s3;
+  wire [  AG_GAIN_W-1:0] tr_ki_trk_s3;
+  wire [  AG_GAIN_W-1:0] tr_kp_mid_s3;
+  wire [  AG_GAIN_W-1:0] tr_ki_mid_s3;
   wire [  AG_GAIN_W-1:0] tr_kp_s3;
   wire [  AG_GAIN_W-1:0] tr_ki_s3;
 
   assign tr_gain_load = tr_valid_s3 && tr_marker_s3 && regs_commit_mask[AG_GRP_LOOP];
   assign tr_gain_s3 = tr_gain_load ? regs_loop_gain : tr_gain_q;
-  assign tr_kp_s3 = tr_phase_lock ? tr_gain_s3[AG_LG_KP_TRK+:AG_GAIN_W]
-      : tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W];
-  assign tr_ki_s3 = tr_phase_lock ? tr_gain_s3[AG_LG_KI_TRK+:AG_GAIN_W]
-      : tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W];
+  assign tr_kp_trk_s3 = tr_gain_s3[AG_LG_KP_TRK+:AG_GAIN_W];
+  assign tr_ki_trk_s3 = tr_gain_s3[AG_LG_KI_TRK+:AG_GAIN_W];
+
+  // Middle gear, twice the tracking gains
+  assign tr_kp_mid_s3 = (tr_kp_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_kp_trk_s3 : tr_kp_trk_s3 - 1'b1;
+  assign tr_ki_mid_s3 = (tr_ki_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_ki_trk_s3 : tr_ki_trk_s3 - 1'b1;
+
+  assign tr_kp_s3 = !tr_phase_lock ? tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W]
+      : tr_phase_settled ? tr_kp_trk_s3 : tr_kp_mid_s3;
+  assign tr_ki_s3 = !tr_phase_lock ? tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W]
+      : tr_phase_settled ? tr_ki_trk_s3 : tr_ki_mid_s3;
 
   // PROPORTIONAL AND INTEGRAL TERMS
   wire signed [ACC_W-1:0] tr_perr_wide_s3;

@@ -19,7 +19,8 @@ module ag_tr_sync (
     tr_event_s4,
     tr_event_err_s4,
     tr_freq_lock,
-    tr_phase_lock
+    tr_phase_lock,
+    tr_phase_settled
 );
 
   localparam integer TOTAL_W = 10;
@@ -37,6 +38,7 @@ module ag_tr_sync (
   localparam signed [TIME_W-1:0] WINDOW = 16'sd1024;
   localparam signed [DEV_W-1:0] SYNC_TOTAL = 12'sd144;  // 18T in eighths
   localparam [COUNT_W-1:0] COUNT_MAX = 4'd15;
+  localparam [COUNT_W-1:0] GEAR_COUNT = 4'd6;  // good syncs before the final tracking gains
 
   input wire clk;
   input wire rst_n;
@@ -58,6 +60,7 @@ module ag_tr_sync (
   output reg signed [SPAN_W-1:0] tr_event_err_s4;
   output reg tr_freq_lock;
   output reg tr_phase_lock;
+  output wire tr_phase_settled;
 
   // SETTINGS
   wire [COUNT_W-1:0] tr_total_tol;
@@ -75,13 +78,15 @@ module ag_tr_sync (
   assign tr_miss_count = (tr_cfg_miss_count == 4'd0) ? 4'd1 : tr_cfg_miss_count;
 
   // STATE
-  reg                       tr_refok_q;
-  reg signed  [ TIME_W-1:0] tr_time_q;  // tsync + 32 - adj of the next word
-  reg         [COUNT_W-1:0] tr_miss_q;
-  reg         [COUNT_W-1:0] tr_good_q;
-  reg         [COUNT_W-1:0] tr_bad_q;
-  reg                       tr_alt_ok_q;
-  reg         [  ALT_W-1:0] tr_alt_pos_q;
+  reg                      tr_refok_q;
+  reg signed [ TIME_W-1:0] tr_time_q;  // tsync + 32 - adj of the next word
+  reg        [COUNT_W-1:0] tr_miss_q;
+  reg        [COUNT_W-1:0] tr_good_q;
+  reg        [COUNT_W-1:0] tr_bad_q;
+  reg                      tr_alt_ok_q;
+  reg        [  ALT_W-1:0] tr_alt_pos_q;
+
+  assign tr_phase_settled = tr_phase_lock && (tr_good_q >= GEAR_COUNT);
 
   // CANDIDATE OF THE TRACKER IN USE
   wire                      tr_cand;
@@ -114,7 +119,8 @@ module ag_tr_sync (
       (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_total_tol});
   assign tr_event = tr_confirm && !tr_phase_lock &&
       (tr_span_mag > {{(TIME_W - 6) {1'b0}}, tr_fine_dead});
-  assign tr_adj = tr_event ? tr_span[ADJ_W+3:4] : {ADJ_W{1'b0}};
+  assign tr_adj = tr_event ? tr_span[ADJ_W+4:5] + {{2{tr_span[TIME_W-1]}}, tr_span[ADJ_W+4:7]}
+      : {ADJ_W{1'b0}};
   assign tr_expire = tr_refok_q && !tr_confirm && (tr_time_q > WINDOW);
 
   // ALTERNATE REFERENCE, the latest candidate that was not confirmed

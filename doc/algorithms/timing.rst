@@ -222,7 +222,7 @@ Sync timing
      - 0
      - missed syncs since the last confirmed one
    * - ``adj``
-     - -64 to 64
+     - -40 to 40
      - 0
      - reference correction due at the next word
    * - ``altok``
@@ -262,12 +262,13 @@ the word, let ``t = tsync + 32 - adj`` and then set ``adj = 0``, and let
    with a neighbouring data run.
 
    - Confirmed: a *fine event* with ``err = span`` occurs if ``plock = 0``
-     and ``|span| > 4*FINE_DEAD``, and then ``adj = span >> 4``. Then
-     ``tsync = pos - 15456``, ``flock = 1``, ``miss = 0``. If ``|span| <=
-     PHASE_TOL`` then ``good = min(good + 1, 15)`` and ``bad = 0``, else
-     ``bad = min(bad + 1, 15)`` and ``good = 0``. ``plock = 1`` if ``good
-     >= max(LOCK_COUNT, 1)``, and ``plock = 0`` if ``bad >=
-     max(UNLOCK_COUNT, 1)``.
+     and ``|span| > 4*FINE_DEAD``, and then
+     ``adj = (span >> 5) + (span >> 7)``. Then ``tsync = pos - 15456``,
+     ``flock = 1``, ``miss = 0``. If ``|span| <= PHASE_TOL`` then
+     ``good = min(good + 1, 15)`` and ``bad = 0``, else
+     ``bad = min(bad + 1, 15)`` and ``good = 0``. ``plock = 1`` if
+     ``good >= max(LOCK_COUNT, 1)``, and ``plock = 0`` if
+     ``bad >= max(UNLOCK_COUNT, 1)``.
    - Not confirmed and ``t > 1024`` (the window has passed): with ``flock
      = 1`` a flywheel reference one frame on, ``tsync = t - 15456``, and
      ``miss = min(miss + 1, 15)``. With ``flock = 0`` and ``altok = 1``
@@ -288,8 +289,10 @@ the word, let ``t = tsync + 32 - adj`` and then set ``adj = 0``, and let
 
 The correction of a fine event reaches the sampling some 20 words after the
 sync, and the samples in between still run at the old rate. ``adj`` moves
-the new reference by that amount, about 6% of the error, one word later,
-so the next spacing measures the corrected rate only.
+the new reference by that amount, about 3.9% of the error, one word later,
+so the next spacing measures the corrected rate only. A shift of 1/16
+would leave about 2% of the first error in the next spacing (13 eighths
+from a 4% offset), enough to push many runs past PHASE_TOL.
 
 Event to correction
 ~~~~~~~~~~~~~~~~~~~
@@ -345,9 +348,35 @@ Gains
 -----
 
 The live loop gain word holds four right shifts of 0 to 15 from
-LOOP_GAIN. Tracking gains ``KP_TRK`` and ``KI_TRK`` apply to a word when
-``plock`` before the word is one, acquisition gains ``KP_ACQ`` and
-``KI_ACQ`` otherwise. The gear shift moves no integrator state.
+LOOP_GAIN. The gains of a word depend on ``plock`` and ``good`` before the
+word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``plock``
+     - ``good``
+     - KP
+     - KI
+   * - 0
+     - any
+     - ``KP_ACQ``
+     - ``KI_ACQ``
+   * - 1
+     - 0 to 5
+     - ``max(KP_TRK - 1, 0)``
+     - ``max(KI_TRK - 1, 0)``
+   * - 1
+     - 6 to 15
+     - ``KP_TRK``
+     - ``KI_TRK``
+
+The middle gear runs at twice the tracking gains for the first syncs after
+phase lock, so the integrator pulls in the few codes of frequency error
+that the noisy acquisition loop hands over before the narrow tracking loop
+takes it. Without it the tracking loop can slip slowly with a frequency
+error below PHASE_TOL per frame. ``good`` is not cleared by a loss of lock.
+No gear change moves integrator state.
 
 While ``regs_enable`` is low the live word loads ``regs_loop_gain`` on
 every cycle. While enabled it loads ``regs_loop_gain`` with the marked word
@@ -482,12 +511,12 @@ LOOP_GAIN (shadow, group 2), timing fields:
      - 1/16 code per eighth, per word
    * - [11:8]
      - KP_TRK
-     - 6
-     - 4 codes per eighth
+     - 7
+     - 2 codes per eighth
    * - [15:12]
      - KI_TRK
-     - 7
-     - 1/128 code per eighth, per word
+     - 8
+     - 1/256 code per eighth, per word
 
 Detector budget
 ---------------
@@ -525,7 +554,8 @@ conditioning model ahead of it, at 20 dB, PREFILTER = 0 and the reset
 values above. DCO_INIT is the nominal code of the rate (15000, 8750 and
 2500) and the channel runs 40,000 ppm fast or slow. Lock time is counted
 in channel bits from word 0 to the point after which the flag stays set.
-Each run starts at a random point of the frame.
+Each run starts at a random point of the frame, with 20 seeds for every
+rate and offset.
 
 .. list-table::
    :header-rows: 1
@@ -540,68 +570,93 @@ Each run starts at a random point of the frame.
      - +4%
      - 20
      - 17
-     - 6,569
-     - 11,610
+     - 5,450
+     - 11,607
    * - 1.6 Gbit/s
      - -4%
      - 20
      - 19
-     - 6,213
-     - 8,319
+     - 5,340
+     - 8,318
    * - 1.2 Gbit/s
      - +4%
      - 20
      - 19
-     - 5,866
-     - 11,608
+     - 5,170
+     - 11,611
    * - 1.2 Gbit/s
      - -4%
      - 20
-     - 17
-     - 7,033
-     - 9,163
+     - 18
+     - 5,315
+     - 8,317
    * - 0.8 Gbit/s
      - +4%
      - 20
-     - 18
-     - 5,485
-     - 9,166
+     - 20
+     - 5,112
+     - 7,238
    * - 0.8 Gbit/s
      - -4%
      - 20
      - 17
-     - 6,782
-     - 14,115
+     - 5,352
+     - 11,609
 
 Frequency lock was reached in every run, at a median of 3,369 bits and at
 most 7,263 bits.
 
 Steady-state RMS timing error, over the last 16,000 samples of 48,000-bit
-runs (five seeds at each offset):
+runs:
 
 .. list-table::
    :header-rows: 1
 
    * - Rate
+     - Offset
      - Runs at most 3% of *T*
      - Median
      - Largest
    * - 1.6 Gbit/s
-     - 8 of 10
-     - 2.6%
-     - 3.6%
+     - +4%
+     - 19 of 20
+     - 1.3%
+     - 28% (slipping)
+   * - 1.6 Gbit/s
+     - -4%
+     - 19 of 20
+     - 1.5%
+     - 4.5%
    * - 1.2 Gbit/s
-     - 7 of 10
-     - 2.2%
-     - 29% (slipping after a phase lock declared too early)
+     - +4%
+     - 19 of 20
+     - 1.5%
+     - 30% (slipping)
+   * - 1.2 Gbit/s
+     - -4%
+     - 19 of 20
+     - 1.9%
+     - 4.4%
    * - 0.8 Gbit/s
-     - 8 of 10
-     - 2.8%
-     - 3.5%
+     - +4%
+     - 20 of 20
+     - 2.0%
+     - 2.6%
+   * - 0.8 Gbit/s
+     - -4%
+     - 18 of 20
+     - 2.3%
+     - 3.9%
 
-Neither target is met on every run yet. The lock time is dominated by
-frames lost to rejected or shifted sync measurements, and the steady-state
-error by tracking gains that must stay low for the 20 dB phase detector
-noise while the acquisition integrator still hands over a few codes of
-frequency error. A phase lock that tolerates one slip per frame
-(PHASE_TOL = 15) can also be declared while the loop still slips slowly.
+Neither target is met on every run yet. Most of the late locks come from a
+9T shift at one end of a spacing after frequency lock. It reads as a
+spacing error near 72 eighths and is taken as a fine event, and the wrong
+correction it leaves costs two or three more frames. The two slipping runs
+end with a frequency error near 5 codes (0.024%), one after such a chain of
+fine events and one after a fine event 10 eighths off. The phase drifts by
+about 4 eighths per frame, which stays inside PHASE_TOL and is close to the
+spacing noise, so the phase lock flag is set although the tracking loop
+slips about once every two frames. The other runs above 3% lie between
+3.0% and 4.5% and are set by the phase detector noise at the tracking
+gains, which is largest at 0.8 Gbit/s because one code is twice the
+relative step there.
