@@ -1,0 +1,168 @@
+Implementation
+==============
+
+We synthesize the full variant S design (``ag_prml_top`` with
+``VARIANT = 0``) with the OpenROAD flow scripts on ASAP7 and time the
+netlist at the slow corner. ``make synth`` runs both steps and writes
+everything under ``build/syn``.
+
+Flow
+----
+
+``make synth`` does two things:
+
+- It runs the flow's ``synth`` target with ``syn/top/config.mk``. Yosys reads
+  the sources of ``rtl/ag_prml_s.f`` through the slang front end and maps
+  them to the slow-corner (SS) ASAP7 libraries, so the mapping sees the
+  corner we sign off at.
+- It runs ``syn/report.tcl`` in OpenROAD on the netlist with the SS
+  liberty. The script counts cells, area and registers per unit, reports the
+  worst setup path ending in each unit and the ACS loop of ``ag_vit``, and
+  lists latches and registers without an asynchronous reset.
+
+The report step fails on negative setup slack or on a latch. The cell
+budget is a guide, so an overrun is reported and does not fail the target.
+Yosys maps multipliers to Booth form, which takes about a tenth off
+``ag_eq``.
+
+The results are in ``build/syn/reports/asap7/ag_prml_s/base``:
+``synth_summary.txt`` holds the table below and the register checks,
+``synth_paths.txt`` the full paths, ``synth_stat.txt`` the Yosys cell
+statistics and ``synth_check_setup.txt`` the constraint checks
+(unconstrained endpoints, loops).
+
+The eight units (``ag_apb_bridge``, ``ag_regs``, ``ag_cond``, ``ag_tr``,
+``ag_eq``, ``ag_lvl``, ``ag_vit``, ``ag_out``) keep their hierarchy in the
+netlist, and everything below a unit is flattened into it. This costs some
+optimization across unit boundaries but gives exact cell counts per unit.
+Cells at the top level (the reset synchronizers) are listed as ``top``.
+
+Constraints
+-----------
+
+``syn/top/constraint.sdc`` is written for the layout as well as for
+synthesis. ASAP7 works in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+     - Reason
+   * - ``clk``
+     - 2,350 ps
+     - Core clock sign-off period, which covers the top DCO code.
+   * - ``pclk``
+     - 10,000 ps
+     - APB clock of 100 MHz, the rate the testbench runs the bus at.
+   * - Clock groups
+     - ``clk`` and ``pclk`` asynchronous
+     - Every crossing goes through ``ag_sync``, and the four-phase
+       handshake holds the request data stable until the acknowledge has
+       been seen on the far side.
+   * - Core inputs (``adc_data``, ``m_axis_tready``)
+     - max 20%, min 5% of the period, on ``clk``
+     - The ADC and the stream sink launch from registers on ``clk``, and
+       5% stands for their fastest clock-to-output delay.
+   * - Core outputs (``adc_en``, ``dco_word``, ``m_axis_*``, ``irq``)
+     - max 20%, min 0, on ``clk``
+     - 20% is left for the wiring and setup of the receiving register, and
+       its hold is taken as zero.
+   * - APB inputs and outputs
+     - max 30%, min 5% (inputs) or 0 (outputs) of the period, on ``pclk``
+     - The bus fabric has decode logic in front of the slave.
+   * - ``rst_n``, ``presetn``
+     - false path from the ports
+     - Both resets assert asynchronously and are released through
+       ``ag_rst_sync``.
+
+Before placement the reset synchronizer outputs drive every asynchronous
+clear without a buffer tree, so ``syn/report.tcl`` leaves out the recovery
+and removal checks on the asynchronous pins of the registers. Data pins are
+all timed, including those that the enable and other wide nets drive. The
+layout builds the reset tree and times recovery and removal. Note that the
+synthesized netlist has no wire parasitics, so the slack below is
+optimistic by the wire delay that placement will add.
+
+Results
+-------
+
+The table gives the figures of ``make synth`` at the slow corner with
+ideal clocks and no wire load. Slack is that of the worst setup path ending
+in the unit. The build does not contain the coefficient and level
+adaptation yet, so ``ag_eq`` holds only the FIR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst slack (ps)
+     - Budget (cells)
+   * - ``ag_apb_bridge``
+     - 349
+     - 98
+     - 6,795.0 (``pclk``)
+     -
+   * - ``ag_regs``
+     - 5,502
+     - 1,055
+     - 1,287.0
+     -
+   * - ``ag_cond``
+     - 4,144
+     - 329
+     - 1,160.3
+     -
+   * - ``ag_tr``
+     - 11,344
+     - 471
+     - 807.3
+     -
+   * - ``ag_eq``
+     - 27,153
+     - 1,322
+     - 636.3
+     - 25,000 with LMS
+   * - ``ag_lvl``
+     - 1,982
+     - 224
+     - 1,524.0
+     -
+   * - ``ag_vit``
+     - 25,838
+     - 1,243
+     - 1,144.4
+     - 18,000
+   * - ``ag_out``
+     - 152
+     - 27
+     - 1,672.2
+     -
+   * - top level
+     - 9
+     - 4
+     - 1,630.8
+     -
+   * - Total
+     - 76,473
+     - 4,773
+     - 636.3
+     - 65,000
+
+Every path meets the 2,350 ps core clock at this stage. The ACS loop of
+``ag_vit`` (path metric register back to a path metric register) arrives
+at 1,178.8 ps and has 1,152.3 ps of slack. The total is over the cell budget
+of the architecture by 11,473 cells before the adaptation is added, with
+``ag_vit`` and ``ag_eq`` the largest overruns. Two runs on the same
+``ag_vit`` source, with other units changed in between, gave 24,133 and
+25,838 cells for it, so counts should be compared with that spread in mind.
+
+The netlist has no latch. Registers without a reset are the data pipelines
+of ``ag_eq`` and ``ag_vit``, the path metrics and survivors of ``ag_vit``
+(cleared synchronously while the block is disabled), the access copy and
+registered decode of ``ag_regs`` and the request fields of the bridge.
+
+Placement, routing and the fast corner are not part of ``make synth`` and
+were not run here.
