@@ -7,6 +7,7 @@ SYNC_LENGTH = 72  # one 9T run in eighths
 RUN_LIMIT = 88
 WINDOW = 1024
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
+SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
 
 # EDGES AFTER THE ONE THAT SAMPLES A WORD FROM cond_word_s3
 EDGE_LOCK = 3
@@ -198,7 +199,7 @@ class TimingLoop:
         if confirmed:
             if not plock_before and abs(span) > 4 * f["fine_dead"]:
                 event = span
-                self.adj = span >> 4
+                self.adj = (span >> 5) + (span >> 7)
             self.tsync = pos - FRAME
             self.flock = 1
             self.miss = 0
@@ -266,6 +267,7 @@ class TimingLoop:
         # Run trackers and sync timing
         flock_before = self.flock
         plock_before = self.plock
+        good_before = self.good
         wide = self.wide.step(defect, positions)
         narrow = self.narrow.step(defect, positions)
         candidate = narrow if flock_before else wide
@@ -280,13 +282,16 @@ class TimingLoop:
         self.q0 = ((-event) * EVENT_SCALE) >> 6 if event is not None else 0
         self.m0 = 10000 + (self.integrator >> 16)
 
-        # Loop step with the gains chosen by the lock before this word
-        if plock_before:
-            kp = (self.gain >> C.LG_KP_TRK) & 0xF
-            ki = (self.gain >> C.LG_KI_TRK) & 0xF
-        else:
+        # Loop step with the gear chosen by plock and good before this word
+        if not plock_before:
             kp = (self.gain >> C.LG_KP_ACQ) & 0xF
             ki = (self.gain >> C.LG_KI_ACQ) & 0xF
+        else:
+            kp = (self.gain >> C.LG_KP_TRK) & 0xF
+            ki = (self.gain >> C.LG_KI_TRK) & 0xF
+            if good_before < SETTLED_GOOD:
+                kp = max(kp - 1, 0)
+                ki = max(ki - 1, 0)
         if defect:
             raw = self.integrator >> 16
         else:

@@ -6,6 +6,7 @@ from .regs import STATIC_RESET
 FRAME_EIGHTHS = 15456.0
 SYNC_EIGHTHS = 144.0
 WINDOW = 1024.0
+SETTLED_GOOD = 6
 SURVIVOR_BITS = 48
 SURVIVOR_MASK = (1 << SURVIVOR_BITS) - 1
 DECISION_DELAY = 11  # words between a trellis word and its survivor column
@@ -129,8 +130,18 @@ class Twin:
         gain = self.loop_gain
         self.dc_gain = 2.0 ** -_field(gain, C.LG_DC)
         self.asym_step = 2.0 ** (8 - _field(gain, C.LG_ASYM))
-        self.kp = (2.0 ** (8 - _field(gain, C.LG_KP_ACQ)), 2.0 ** (8 - _field(gain, C.LG_KP_TRK)))
-        self.ki = (2.0 ** -_field(gain, C.LG_KI_ACQ), 2.0 ** -_field(gain, C.LG_KI_TRK))
+        kp_trk = _field(gain, C.LG_KP_TRK)
+        ki_trk = _field(gain, C.LG_KI_TRK)
+        self.kp = (
+            2.0 ** (8 - _field(gain, C.LG_KP_ACQ)),
+            2.0 ** (8 - max(kp_trk - 1, 0)),
+            2.0 ** (8 - kp_trk),
+        )
+        self.ki = (
+            2.0 ** -_field(gain, C.LG_KI_ACQ),
+            2.0 ** -max(ki_trk - 1, 0),
+            2.0 ** -ki_trk,
+        )
 
         # conditioning
         self.dc = [0.0] * C.NLANE
@@ -274,7 +285,7 @@ class Twin:
         if confirmed:
             if not plock_before and abs(span) > 4 * fine_dead:
                 event = span
-                self.adj = span / 16.0
+                self.adj = span * 5.0 / 128.0
             self.tsync = pos - FRAME_EIGHTHS
             self.flock = 1
             self.miss = 0
@@ -341,6 +352,7 @@ class Twin:
         # frequency detector
         flock_before = self.flock
         plock_before = self.plock
+        good_before = self.good
         wide = self._track(self.wide, defect, positions)
         narrow = self._track(self.narrow, defect, positions)
         event = self._sync(narrow if flock_before else wide, flock_before, plock_before)
@@ -355,7 +367,7 @@ class Twin:
         self.correction = self.correction[1:] + [correction]
 
         # loop filter
-        gear = 1 if plock_before else 0
+        gear = 0 if not plock_before else 1 if good_before < SETTLED_GOOD else 2
         if defect:
             raw = self.integrator
         else:

@@ -21,7 +21,7 @@ def test_edge_offsets_follow_the_pipeline_table():
 
 
 def test_reset_values_of_the_shared_definitions():
-    assert C.LOOP_GAIN_RESET == 0xCA7643
+    assert C.LOOP_GAIN_RESET == 0xCA8743
     assert C.LOCK_CFG_RESET == 0x6F875440
     assert C.LOCK_TIME_RESET == 0x00000331
     assert C.PREFILTER_RESET == 0
@@ -149,21 +149,29 @@ def test_spacing_of_one_frame_confirms_without_event():
 
 
 def test_fine_event_and_reference_correction():
-    loop = _referenced(300)
+    loop = _referenced(350)
     _advance(loop, 482)
-    # span = 300 - 100 = 200, dev = 145 - 144 - (200 >> 7) = 0
-    assert loop._sync_timing((145, 100), 0, 0) == 200
-    assert loop.adj == 200 >> 4
+    # span = 350 - 100 = 250, dev = 145 - 144 - (250 >> 7) = 0
+    assert loop._sync_timing((145, 100), 0, 0) == 250
+    # Each shift floors on its own, 7 + 1, where 250 * 5 / 128 would give 9
+    assert loop.adj == 8
     assert (loop.flock, loop.plock, loop.bad, loop.good) == (1, 0, 1, 0)
     before = loop.tsync
     loop._sync_timing(None, 1, 0)
-    assert loop.tsync == before + 32 - (200 >> 4)
+    assert loop.tsync == before + 32 - 8
     assert loop.adj == 0
-    # A negative span rounds towards minus infinity
-    negative = _referenced()
+
+    # A negative span rounds towards minus infinity in both shifts, -4 - 1
+    negative = _referenced(100)
     _advance(negative, 482)
-    assert negative._sync_timing((144, 125), 0, 0) == -25
-    assert negative.adj == -2
+    assert negative._sync_timing((143, 200), 0, 0) == -100
+    assert negative.adj == -5
+
+    # Widest span of the window, the end of the adj range
+    widest = _referenced(0)
+    _advance(widest, 481)
+    assert widest._sync_timing((136, 992), 0, 0) == -1024
+    assert widest.adj == -40
 
 
 def test_no_event_inside_the_dead_zone_or_in_phase_lock():
@@ -222,6 +230,7 @@ def test_flywheel_and_loss_of_frequency_lock():
     assert (loop.flock, loop.miss, loop.refok, loop.plock) == (1, 2, 1, 1)
     _advance(loop, 483)
     assert (loop.flock, loop.plock, loop.miss, loop.refok) == (0, 0, 0, 0)
+    assert loop.good == 1  # kept through the loss of lock
 
 
 def test_phase_lock_clears_after_unlock_count_bad_syncs():
@@ -332,12 +341,61 @@ def test_acquisition_gains_and_integrator():
     assert loop.step(QUIET)["dco"] == 15000
 
 
-def test_tracking_gains_follow_phase_lock_before_the_word():
-    loop = TimingLoop()
-    loop.flock = loop.plock = 1
-    loop.refok = 1
-    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 4  # KP_TRK = 6
-    assert loop.integrator == BASE + 3 * (1 << 9)  # KI_TRK = 7
+def _locked(good, plock=1, loop_gain=C.LOOP_GAIN_RESET):
+    loop = TimingLoop(loop_gain=loop_gain)
+    loop.flock = loop.refok = 1
+    loop.plock = plock
+    loop.good = good
+    return loop
+
+
+@pytest.mark.parametrize("good", [0, 5])
+def test_middle_gear_after_phase_lock(good):
+    loop = _locked(good)
+    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 4  # KP_TRK - 1 = 6
+    assert loop.integrator == BASE + 3 * (1 << 9)  # KI_TRK - 1 = 7
+
+
+@pytest.mark.parametrize("good", [6, 15])
+def test_tracking_gains_from_six_good_syncs(good):
+    loop = _locked(good)
+    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 2  # KP_TRK = 7
+    assert loop.integrator == BASE + 3 * (1 << 8)  # KI_TRK = 8
+
+
+def test_acquisition_gains_whatever_good():
+    loop = _locked(9, plock=0)
+    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
+    assert loop.integrator == BASE + 3 * (1 << 12)
+
+
+def test_middle_gear_stops_at_zero_shift():
+    loop = _locked(2, loop_gain=0x0043)  # KP_TRK = KI_TRK = 0
+    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 256
+    assert loop.integrator == BASE + 3 * 65536
+
+
+class _GoodAt:
+    def __init__(self, loop, good):
+        self.loop = loop
+        self.good = good
+        self.original = loop._sync_timing
+
+    def __call__(self, candidate, flock_before, plock_before):
+        event = self.original(candidate, flock_before, plock_before)
+        self.loop.good = self.good
+        return event
+
+
+def test_gear_follows_good_before_the_word():
+    loop = _locked(5)
+    loop._sync_timing = _GoodAt(loop, 6)
+    # good reaches 6 in this word, which still runs in the middle gear
+    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 4
+    loop._sync_timing = _GoodAt(loop, 0)
+    before = loop.integrator
+    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 2
+    assert loop.integrator == before + 3 * (1 << 8)
 
 
 def test_marked_word_uses_committed_gains():
@@ -410,7 +468,7 @@ def _literal(words, defects, cfg, time, gain, dco_init, dco_min, dco_max, prefil
                 E += 4 - f
         if defect:
             E = 0
-        flock0, plock0 = st["flock"], st["plock"]
+        flock0, plock0, good0 = st["flock"], st["plock"], st["good"]
 
         accepted = {}
         for name, (lo, hi) in windows.items():
@@ -455,7 +513,7 @@ def _literal(words, defects, cfg, time, gain, dco_init, dco_min, dco_max, prefil
             if conf:
                 if plock0 == 0 and abs(span) > 4 * fine_dead:
                     err = span
-                    st["adj"] = span >> 4
+                    st["adj"] = (span >> 5) + (span >> 7)
                 st.update(tsync=cand[1] - 15456, flock=1, miss=0)
                 if abs(span) <= phase_tol:
                     st["good"], st["bad"] = min(st["good"] + 1, 15), 0
@@ -491,9 +549,12 @@ def _literal(words, defects, cfg, time, gain, dco_init, dco_min, dco_max, prefil
             q0_old, i_old = steps[n - 3]
             q1 = q0_old + ((q0_old * q0_old) >> 18)
             q2 = (q1 * (10000 + (i_old >> 16))) >> 2
-        shift = 8 if plock0 else 0
-        kp = (gain >> shift) & 0xF
-        ki = (gain >> (shift + 4)) & 0xF
+        if plock0 == 0:
+            kp, ki = gain & 0xF, (gain >> 4) & 0xF
+        elif good0 < 6:
+            kp, ki = max(((gain >> 8) & 0xF) - 1, 0), max(((gain >> 12) & 0xF) - 1, 0)
+        else:
+            kp, ki = (gain >> 8) & 0xF, (gain >> 12) & 0xF
         if defect:
             raw = integ >> 16
         else:
@@ -541,10 +602,13 @@ def _sync_waveform(nframes, offset, step, seed, noise):
              gain=0x00009521, limits=(14700, 15300)),
         dict(step=1.0, noise=14, prefilter=0, cfg=0x13415440, time=0x00000000,
              gain=0x00007643, limits=(14990, 15020)),
+        # Phase lock with good from 1 to 11, through the middle and tracking gears
+        dict(step=1.0, noise=6, prefilter=0, cfg=C.LOCK_CFG_RESET, time=C.LOCK_TIME_RESET,
+             gain=C.LOOP_GAIN_RESET, limits=(1875, 16250), frames=12),
     ],
 )
 def test_loop_matches_second_reading(case):
-    x = _sync_waveform(6, 0.37, case["step"], 11, case["noise"])
+    x = _sync_waveform(case.get("frames", 6), 0.37, case["step"], 11, case["noise"])
     defects = np.zeros(x.shape[0], dtype=np.uint8)
     defects[900:960] = 1
     defects[1700:1703] = 1
