@@ -1,0 +1,48 @@
+BUILD ?= build
+export BUILD
+PYTHON ?= python3
+export TMPDIR ?= /tmp
+export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
+export PYTHONDONTWRITEBYTECODE := 1
+
+RTL_S_F := rtl/ag_prml_s.f
+TOP := ag_prml_top
+HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-model-targets
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_S_F)
+
+lint-slang:
+	slang --top $(TOP) -f $(RTL_S_F)
+
+lint-format:
+	@for file in $(HDL_FILES); do verible-verilog-format --verify $$file || exit 1; done
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# TESTS
+test: test-model test-model-targets test-vit test-top
+	@dv/summary.sh
+
+PYTEST := $(PYTHON) -m pytest -q -p no:cacheprovider dv/agmodel/tests
+
+test-model:
+	@dv/run_test.sh test-model $(PYTEST) -m "not target"
+
+# The customer's lock target measured on the bit-exact model in closed loop
+test-model-targets:
+	@dv/run_test.sh test-model-targets $(PYTEST) -m target
+
+include dv/vit/vit.mk
+include dv/tb/tb.mk
+include syn/syn.mk
