@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through it and reported the faults they
+could show. A second reading of the plan against the requirements added
+the cases R13 to R17. Each row gives the failing case, its severity, the
+fix now in the specification and the test or run that covers it. A covering
+test is named only once it exists, and the results in the README say which
+of them pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Variant S at 1.6 Gbit/s with the DCO clamp at exactly 1.6 GHz. A
+       lagging phase can never be won back and a +4% offset cannot be coded.
+     - high
+     - DCO at 640 MHz plus 64 kHz per code, clamps 5% outside 0.8 to
+       1.6 GHz, integrator anti-windup, core clock signed off at 2.35 ns.
+     - ``test-lock_1600`` (+4%), ``test-timing_rms``, ``make synth``
+   * - R2
+     - 9T frequency detector at 20 dB. One 9T length is off by about 0.4T
+       and missed 2T crossings merge runs into 12T to 18T, so the longest
+       run is rarely the sync and lock within 8,000 bits fails.
+     - high
+     - Analog boost equalizer in the front-end model, sync found as a
+       9T-9T pair confirmed by its recurrence, coarse and fine errors, runs
+       over 11T ignored, measurement discarded on defect, variance budgeted
+       in the timing notes.
+     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``, ``test-blank``, ``test-model-targets``
+   * - R3
+     - Variant A. The NCO phase correction bypassed the step clamp, so one
+       clock could yield five positions or move backwards.
+     - high
+     - Correction applied through the spacing, spacing clamped to
+       [1.0, NCO_MAX].
+     - not built yet (variant A)
+   * - R4
+     - Reset of one domain alone. After ``presetn`` a stale acknowledge
+       looked like a new answer, a one-cycle ``rst_n`` could be missed, and
+       a write reported as failed could have landed.
+     - high
+     - Acknowledge synchronizer resets to busy, core-ready capture flop
+       cleared by ``rst_n``, core acts only on a request edge seen after
+       its own reset.
+     - ``test-reset``, ``test-apb_errors``
+   * - R5
+     - A second COMMIT while pending re-armed the marker with a new mask,
+       COMMIT while disabled never cleared PENDING, and a dropped marked
+       beat lost the commit point.
+     - medium-high
+     - Second COMMIT returns ``pslverr``, COMMIT while disabled loads at
+       once, mask held with the bank, COMMIT_WORD latched, the COMMIT flag
+       of a dropped beat moves to the next presented beat.
+     - ``test-commit``, ``test-blank`` (COMMIT during a defect)
+   * - R6
+     - Variant S output. A beat arrives every cycle, so after a stall the
+       FIFO never drains and the latency grows for the rest of the run.
+     - medium-high
+     - After a stall ``ag_out`` drops the backlog behind the held beat as
+       one counted gap and returns to the fixed schedule.
+     - ``test-latency``, ``test-backpressure``
+   * - R7
+     - A bare gap flag does not tell how many beats were lost, so the
+       scoreboard cannot realign after scattered drops.
+     - high (verification)
+     - The gap beat carries the drop count, saturating at 255, and
+       CNT_DROP holds the exact total.
+     - ``test-backpressure``
+   * - R8
+     - Clearing the enable left words in the survivor registers and
+       pipeline, and they came out ahead of the next run.
+     - high
+     - Disable is a synchronous clear of the data path and the
+       specification names the last beat of a run.
+     - ``test-latency``, ``test-commit``
+   * - R9
+     - The block came out near 65,000 cells against a 50,000 budget and a
+       flow that routes about 30,000 cells an hour.
+     - medium
+     - Budget 65,000 cells, LMS error quantized before the multiply,
+       layout unit by unit past 40,000 cells.
+     - ``make synth`` (76,473 cells, over budget, see the known issues)
+   * - R10
+     - BER counted from bit 0 compares lock speed, and one bit slip ruins
+       the rest of the run.
+     - medium
+     - BER after a fixed lock-and-settle preamble, aligned on the sync,
+       slips reported on their own.
+     - ``make ber``
+   * - R11
+     - One DPI round trip into Python per word makes a million-bit run too
+       slow for CI.
+     - medium
+     - The predictor takes blocks of words with the trellis vectorized over
+       states, and long runs are parallel make jobs.
+     - ``make ber``, CI wall time in the README
+   * - R12
+     - Dropped beats can join two runs into a 1T run across the gap.
+     - low
+     - The run-length rule holds between beats without GAP.
+     - run-length assertions of ``ag_out_chk`` and ``ag_vit_chk`` in every test
+   * - R13
+     - Clearing the enable while the sink holds ``m_axis_tready`` low
+       withdrew the presented beat, which AXI4-Stream forbids. A
+       re-enable in the same stall could replace it with a beat of the new
+       run.
+     - high
+     - The presented beat is exempt from the clear and stays presented,
+       unchanged, until accepted. Beats of a new run queue behind it.
+     - ``test-commit``, ``test-latency``, AXI4-Stream assertions of ``ag_out_chk``
+   * - R14
+     - Clearing the enable while a COMMIT was pending discarded the marked
+       word, so PENDING never cleared and every later shadow write failed
+       until a core reset.
+     - high
+     - Clearing the enable completes a pending commit at once. The
+       committed bank already holds the new values.
+     - ``test-commit``
+   * - R15
+     - ``rst_n`` cleared the last stage of the core-ready synchronizer, so
+       bridge logic on ``pclk`` saw an asynchronous change in its setup
+       window.
+     - medium
+     - ``rst_n`` clears only a capture flop that feeds a two-flop
+       synchronizer without that reset.
+     - reset fan-out checks of ``make elab``
+   * - R16
+     - With ``pclk`` much slower than ``clk``, a request left high across
+       a short core reset rose in the core's synchronizer after the reset
+       and was performed, while the bridge reported ``pslverr``.
+     - high
+     - The core's request synchronizer and edge detector reset to one, so
+       the core waits for a low request after its reset.
+     - ``test-reset`` (3 ns ``rst_n`` with ``pclk`` at 50 MHz)
+   * - R17
+     - The coefficients and levels that a second run starts from were not
+       defined once adaptation had changed the live values and the shadow
+       bank was half rewritten.
+     - medium
+     - Each run starts from the last committed set, kept in a committed
+       copy apart from the shadow bank and the live values.
+     - ``test-commit``
