@@ -212,9 +212,8 @@ Decisions
   as the Python front end assumes.
 - The lock tests offset the channel rate and start the DCO at the nominal
   code of the rate.
-- The register header leaves LOCK_CFG and LOCK_TIME at zero and refers to
-  the timing notes, so the register mirror takes their reset values from
-  the field tables of the timing notes.
+- The register mirror takes the reset values of LOCK_CFG and LOCK_TIME
+  from the field tables of the timing notes.
 - Bits are compared with the recorded data after one alignment shift per
   scenario, searched over 49 positions on the first 512 bits, as a BER
   counter aligns on the data. A slip is any later change of the instant to
