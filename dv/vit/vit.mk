@@ -1,0 +1,57 @@
+# Unit testbench, formal proof and synthesis of ag_vit. Included from the top Makefile.
+
+BUILD ?= build
+PYTHON ?= python3
+
+VIT_DIR := $(BUILD)/vit
+VIT_OBJ := $(VIT_DIR)/obj
+VIT_BIN := $(VIT_OBJ)/tb_vit
+VIT_VECTORS := $(VIT_DIR)/vectors
+VIT_RTL := $(sort $(wildcard rtl/ag_vit*.v))
+VIT_SOURCES := $(VIT_RTL) dv/checkers/ag_vit_chk.sv dv/checkers/ag_vit_bind.sv dv/vit/tb_vit.sv
+VIT_CASES := clean noisy random extreme asymmetric junction ties wrap restart
+
+VIT_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/100ps --top-module tb_vit \
+	--x-assign unique --x-initial unique +incdir+rtl/include
+
+# Registers start from random values.
+VIT_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
+
+.PHONY: test-vit formal-vit synth-vit $(addprefix test-vit-,$(VIT_CASES))
+
+test-vit: $(addprefix test-vit-,$(VIT_CASES))
+
+$(VIT_BIN): $(VIT_SOURCES) rtl/include/ag_defs.vh
+	verilator $(VIT_VFLAGS) --Mdir $(VIT_OBJ) -o tb_vit $(VIT_SOURCES)
+
+$(VIT_VECTORS)/%.stim: dv/vit/gen_vectors.py dv/agmodel/detector.py
+	$(PYTHON) dv/vit/gen_vectors.py --out $(VIT_VECTORS) $*
+
+$(addprefix test-vit-,$(VIT_CASES)): test-vit-%: $(VIT_BIN) $(VIT_VECTORS)/%.stim
+	$(VIT_BIN) $(VIT_RUN_ARGS) +stim=$(VIT_VECTORS)/$*.stim +expect=$(VIT_VECTORS)/$*.exp
+
+# FORMAL
+# The spread task proves the bound on the exact metrics, the link task
+# carries it to the rebased model, and the order task assumes it and proves
+# the modulo comparisons, each at reduced and full widths.
+VIT_FORMAL_TASKS := spread_small link_small order_small spread_full link_full order_full
+
+formal-vit:
+	rm -rf $(VIT_DIR)/formal
+	mkdir -p $(VIT_DIR)/formal
+	cd formal/vit && for task in $(VIT_FORMAL_TASKS); do \
+		sby -f ag_vit_acs.sby -d $(abspath $(VIT_DIR))/formal/$$task $$task || exit 1; \
+	done
+
+# SYNTHESIS
+# Synthesis in the OpenROAD flow, then the slow-corner timing of the netlist.
+VIT_SYN := $(VIT_DIR)/syn
+VIT_WC_LIBS = $(shell $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/vit/config.mk) print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')
+
+synth-vit:
+	mkdir -p $(VIT_SYN)
+	$(MAKE) -C $(VIT_SYN) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/vit/config.mk) synth
+	WC_LIBS="$(VIT_WC_LIBS)" NETLIST=$(VIT_SYN)/results/asap7/ag_vit/base/1_2_yosys.v \
+		SDC=syn/vit/constraint.sdc sta -no_init -exit syn/vit/timing.tcl | tee $(VIT_SYN)/timing.rpt
+	grep -E "cells$$" $(VIT_SYN)/reports/asap7/ag_vit/base/synth_stat.txt | tee $(VIT_SYN)/cells.rpt
