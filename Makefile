@@ -46,3 +46,19 @@ test-model-targets:
 include dv/vit/vit.mk
 include dv/tb/tb.mk
 include syn/syn.mk
+
+# FUNCTIONAL TOP-LEVEL TESTS, the catching test of the top-level mutants
+TB_FUNC_TESTS := e2e_directed e2e_random latency backpressure commit blank asym reset \
+	apb_errors timing_rms
+
+.PHONY: test-top-func mutants
+
+test-top-func:
+	$(MAKE) --no-print-directory tb-build
+	$(MAKE) --no-print-directory -k -j $(TB_JOBS) $(addprefix tb-run-,$(TB_FUNC_TESTS))
+
+# MUTANTS, rows of the units whose own tests pass
+MUTANT_UNITS := vit cond tr eq lvl out regs apb_bridge sync rst prml
+
+mutants:
+	@dv/run_test.sh mutants $(PYTHON) dv/mutants/mutants.py run $(MUTANT_UNITS)

@@ -18,9 +18,14 @@ VIT_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 # Registers start from random values.
 VIT_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+11
 
-.PHONY: test-vit formal-vit synth-vit $(addprefix test-vit-,$(VIT_CASES))
+.PHONY: vit-build vit-cases test-vit formal-vit synth-vit $(addprefix test-vit-,$(VIT_CASES))
 
-test-vit: $(addprefix test-vit-,$(VIT_CASES))
+vit-build: $(VIT_BIN)
+
+vit-cases: $(addprefix test-vit-,$(VIT_CASES))
+
+test-vit:
+	@dv/run_test.sh test-vit $(MAKE) --no-print-directory vit-cases
 
 $(VIT_BIN): $(VIT_SOURCES) rtl/include/ag_defs.vh
 	verilator $(VIT_VFLAGS) --Mdir $(VIT_OBJ) -o tb_vit $(VIT_SOURCES)
