@@ -126,7 +126,12 @@ Every run starts the design's registers from random values
        PENDING (PENDING clears, a later shadow write succeeds), a
        half-written shadow bank ignored by the next run, COMMIT while
        disabled (no PENDING, INT_STATUS.COMMIT), COMMIT with mask zero, and
-       a disable while ``tready`` is low.
+       a disable while ``tready`` is low. One COMMIT under traffic has its
+       marked beat dropped. ``tready`` falls before the COMMIT write and
+       stays low until the edge after the marked beat reaches ``ag_out``,
+       which the test finds from COMMIT_WORD and ``AG_LAT_S``. The next
+       presented beat must carry COMMIT, GAP and COUNT as the model
+       predicts, PENDING must clear and INT_STATUS.COMMIT must be set.
    * - ``blank``
      - A 2,000-bit blank burst after lock. STATUS.DEFECT and the DEFECT flag
        are seen in the burst, a COMMIT during the defect completes, and
@@ -165,40 +170,46 @@ Cover points
 ------------
 
 A test lists its cover points as ``COVER name count`` lines at the end of
-its log.
+its log. A test fails if a cover point listed for it below stays at zero.
+Where two outcomes are both legal, either one is enough.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Reached by
-   * - ``gap_beat``, ``gap_count_saturated``
+   * - ``gap_beat``
      - ``backpressure``, ``latency``
+   * - ``gap_count_saturated``
+     - ``backpressure`` (the 600-cycle stall)
    * - ``commit_moved_to_gap_beat``
-     - ``commit`` (random backpressure around the marked beat)
+     - ``commit`` (the stall placed over the marked beat)
    * - ``first_beat_of_run_behind_held_beat``, ``disable_with_held_beat``
      - ``latency``, ``commit``
-   * - ``commit_under_traffic``, ``commit_beat``,
-       ``commit_refused_while_pending``
+   * - ``commit_under_traffic``, ``commit_beat``
      - ``commit``, ``blank``
+   * - ``commit_refused_while_pending``
+     - ``commit``
    * - ``defect_beat``
      - ``blank``
    * - ``locked_beat``
-     - lock tests, ``timing_rms``
+     - lock tests, ``asym``, ``timing_rms``
    * - ``core_reset_in_run``, ``core_reset_access_in_flight_pclk_100``,
        ``core_reset_access_in_flight_pclk_600``
      - ``reset``
-   * - ``first_access_after_core_reset_ok``,
-       ``first_access_after_core_reset_error``, ``short_reset_write_ok``,
+   * - ``first_access_after_core_reset_ok`` or
+       ``first_access_after_core_reset_error``, ``short_reset_write_ok`` or
        ``short_reset_write_error``
-     - ``reset`` (either outcome is legal, so we list both)
+     - ``reset`` (either outcome is legal)
    * - ``apb_abandoned_by_presetn``
      - ``reset``
-   * - ``apb_read_error``, ``apb_write_error``, ``apb_no_wait_state``
-     - ``apb_errors`` (the last must stay at zero, the bridge always
-       inserts wait states)
+   * - ``apb_read_error``, ``apb_write_error``
+     - ``apb_errors``
    * - ``stall_cycle``
-     - every test with backpressure
+     - ``e2e_random``, ``latency``, ``backpressure``, ``commit``, ``reset``
+
+``apb_no_wait_state`` must stay at zero in every test, because the bridge
+always inserts wait states. A test that reaches it fails.
 
 Decisions
 ---------

@@ -18,6 +18,9 @@ class ag_env;
   logic              [3:0] pending_mask;
   ag_channel               channel;
   int                      channels_made;
+  longint                  commit_word;  // last COMMIT_WORD read
+  ag_names_t               required_covers;  // "a|b" accepts either
+  ag_names_t               forbidden_covers;
 
   function new(virtual ag_core_if core, virtual ag_apb_if apb_port, virtual ag_axis_if axis,
                int unsigned seed_value);
@@ -184,7 +187,8 @@ class ag_env;
   task resolve_commit();
     logic [31:0] word;
     read_ok(AG_REG_COMMIT_WORD, word);
-    scoreboard.commit_marked(longint'(word), pending_mask);
+    commit_word = longint'(word);
+    scoreboard.commit_marked(commit_word, pending_mask);
   endtask
 
   // STREAM SET-UP
@@ -234,9 +238,24 @@ class ag_env;
     scoreboard.clear_drop_totals();
   endtask
 
+  // COVER POINTS that the test plan claims for the test
+  function void check_covers(string name);
+    foreach (required_covers[i])
+    if (!ag_cover::reached(required_covers[i]))
+      scoreboard.error($sformatf("%s never reached cover point %s", name, required_covers[i]));
+    foreach (forbidden_covers[i]) begin
+      longint hits;
+      hits = ag_cover::count(forbidden_covers[i]);
+      if (hits > 0)
+        scoreboard.error($sformatf(
+                         "%s reached cover point %s %0d times", name, forbidden_covers[i], hits));
+    end
+  endfunction
+
   // RESULT
   function bit report(string name);
     scoreboard.finish();
+    check_covers(name);
     if (apb.protocol_errors > 0) scoreboard.errors += apb.protocol_errors;
     $display("INFO %s: %0d beats and %0d DCO words compared, %0d checks, %0d accepted, %0d gaps",
              name, scoreboard.checked_beats, scoreboard.checked_dco, checks, out_monitor.accepted,

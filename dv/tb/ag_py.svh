@@ -75,12 +75,30 @@ class ag_rng;
 endclass
 
 // COVER POINTS, counted by name and listed at the end of a test
+typedef string ag_names_t[$];
+
 class ag_cover;
   static longint hits[string];
 
   static function void hit(string name);
     if (hits.exists(name)) hits[name]++;
     else hits[name] = 1;
+  endfunction
+
+  static function longint count(string name);
+    return hits.exists(name) ? hits[name] : 0;
+  endfunction
+
+  // true if any of the names, separated by "|", was hit
+  static function bit reached(string names);
+    int start;
+    start = 0;
+    for (int i = 0; i <= names.len(); i++) begin
+      if (i < names.len() && names[i] != "|") continue;
+      if (count(names.substr(start, i - 1)) > 0) return 1'b1;
+      start = i + 1;
+    end
+    return 1'b0;
   endfunction
 
   static function void report();

@@ -84,6 +84,9 @@ class ag_scoreboard;
   real timing_square;
   longint timing_from_fs;
   longint defect_beats;
+  longint moved_commits;  // beats that took the COMMIT of a dropped beat
+  ag_beat_t moved_commit_beat;
+  int moved_commit_count;
   int dco_trace;  // DCO comparisons to list, +DCO_TRACE=n
   longint kind_count[string];
   string kind_first[string];
@@ -464,7 +467,12 @@ class ag_scoreboard;
     expect_count = (dropped > 255) ? 255 : int'(dropped);
     if (dropped > 0) ag_cover::hit("gap_beat");
     if (dropped >= 255) ag_cover::hit("gap_count_saturated");
-    if (dropped_marker) ag_cover::hit("commit_moved_to_gap_beat");
+    if (dropped_marker) begin
+      ag_cover::hit("commit_moved_to_gap_beat");
+      moved_commits++;
+      moved_commit_beat  = beat;
+      moved_commit_count = expect_count;
+    end
     if (beat.previous >= 0 && words.exists(
             beat.previous
         ) && words[beat.previous].run != record_run(

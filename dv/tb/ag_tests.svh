@@ -10,6 +10,7 @@ virtual class ag_test;
     seed = seed_value;
     env = new(core, apb_port, axis, seed_value);
     env.test_name = test_name;
+    env.forbidden_covers = '{"apb_no_wait_state"};
   endfunction
 
   pure virtual task body();
@@ -102,6 +103,7 @@ endclass
 class ag_test_e2e_random extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("e2e_random", c, a, x, s);
+    env.required_covers = '{"stall_cycle"};
   endfunction
 
   virtual task body();
@@ -220,6 +222,7 @@ class ag_test_lock extends ag_test;
                int rate);
     super.new($sformatf("lock_%0d", rate), c, a, x, s);
     rate_mbps = rate;
+    env.required_covers = '{"locked_beat"};
     seeds = 20;
     lock_bits = 8000;
     check_bits = 2000;
@@ -301,6 +304,7 @@ endclass
 class ag_test_timing_rms extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("timing_rms", c, a, x, s);
+    env.required_covers = '{"locked_beat"};
   endfunction
 
   virtual task body();
@@ -335,6 +339,12 @@ endclass
 class ag_test_latency extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("latency", c, a, x, s);
+    env.required_covers = '{
+        "gap_beat",
+        "first_beat_of_run_behind_held_beat",
+        "disable_with_held_beat",
+        "stall_cycle"
+    };
   endfunction
 
   virtual task body();
@@ -376,6 +386,7 @@ endclass
 class ag_test_backpressure extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("backpressure", c, a, x, s);
+    env.required_covers = '{"gap_beat", "gap_count_saturated", "stall_cycle"};
   endfunction
 
   virtual task body();
@@ -419,6 +430,15 @@ endclass
 class ag_test_commit extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("commit", c, a, x, s);
+    env.required_covers = '{
+        "commit_moved_to_gap_beat",
+        "first_beat_of_run_behind_held_beat",
+        "disable_with_held_beat",
+        "commit_under_traffic",
+        "commit_beat",
+        "commit_refused_while_pending",
+        "stall_cycle"
+    };
   endfunction
 
   task write_coefficients(int scale_percent, output int errors);
@@ -432,6 +452,83 @@ class ag_test_commit extends ag_test;
       if (status != AG_APB_OK) errors++;
     end
   endtask
+
+  // COMMIT OF A DROPPED BEAT
+  // tready goes low before the COMMIT write and stays low until the marked
+  // beat has reached ag_out, so the marked beat is dropped behind a held
+  // beat of an earlier word and its COMMIT must ride on the next beat.
+  task commit_on_dropped_beat();
+    ag_scoreboard board;
+    ag_beat_t moved;
+    ag_apb_status_e status;
+    logic [31:0] value;
+    longint moved_before;
+    longint marked_edge;
+    longint arrival_edge;
+    int errors;
+    board = env.scoreboard;
+
+    // Beats of earlier commits are checked first, so only this one counts.
+    board.flush();
+    moved_before = board.moved_commits;
+    write_coefficients(100, errors);
+    env.check(errors == 0, "shadow writes before the dropped-beat COMMIT failed");
+    env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_COMMIT);
+    env.sink.mode = AG_READY_HOLD_LOW;
+    env.wait_edges(4);
+    env.commit(4'b0001, status);
+    env.check(status == AG_APB_OK, "COMMIT before a dropped beat failed");
+    if (status != AG_APB_OK) return;
+
+    // the marked beat reaches ag_out AG_LAT_S edges after its capture edge
+    marked_edge  = board.run_first_edge[board.run] + env.commit_word;
+    arrival_edge = marked_edge + AG_LAT_S;
+    while (env.frontend.clock_edge <= arrival_edge) env.wait_edges(1);
+    env.check(axis_held(), "no beat held while the marked beat reached ag_out");
+    env.sink.mode = AG_READY_ALWAYS;
+
+    // held beat accepted at arrival + 2, the next beat is presented from there
+    while (env.frontend.clock_edge < arrival_edge + 2) env.wait_edges(1);
+    @(negedge env.core_vif.clk);
+    env.check(
+        env.axis_vif.tvalid && env.axis_vif.tuser[AG_TU_COMMIT] && env.axis_vif.tuser[AG_TU_GAP],
+        $sformatf(
+        "beat after the dropped marked beat: tvalid %0d tuser %h, expected COMMIT and GAP",
+        env.axis_vif.tvalid,
+        env.axis_vif.tuser
+        ));
+    env.wait_edges(2);
+    board.flush();
+    env.check(board.moved_commits == moved_before + 1, $sformatf(
+              "model marker of word %0d not seen on a dropped beat (%0d moved commits)",
+              env.commit_word,
+              board.moved_commits - moved_before
+              ));
+    moved = board.moved_commit_beat;
+    if (board.moved_commits > moved_before)
+      env.check(
+          moved.capture == marked_edge + 2 && moved.tuser[AG_TU_COMMIT] &&
+                moved.tuser[AG_TU_GAP] &&
+                moved.tuser[AG_TU_COUNT+:AG_GAP_COUNT_W] == 8'(board.moved_commit_count),
+          $sformatf(
+          "COMMIT of word %0d moved to beat of edge %0d, tuser %h, expected edge %0d COUNT %0d",
+          env.commit_word,
+          moved.capture,
+          moved.tuser,
+          marked_edge + 2,
+          board.moved_commit_count
+          ));
+
+    env.read_ok(AG_REG_COMMIT_STATUS, value);
+    env.check(!value[AG_CS_PENDING], $sformatf(
+              "COMMIT_STATUS %h after the marked beat was dropped", value));
+    env.read_ok(AG_REG_INT_STATUS, value);
+    env.check(value[AG_IRQ_COMMIT], "INT_STATUS.COMMIT not set after the marked beat was dropped");
+  endtask
+
+  function bit axis_held();
+    return env.axis_vif.tvalid && !env.axis_vif.tready;
+  endfunction
 
   virtual task body();
     ag_channel_cfg cfg;
@@ -481,6 +578,10 @@ class ag_test_commit extends ag_test;
                 "shadow write while pending ended %s", second.name()));
     end
     env.resolve_commit();
+    env.wait_edges(200);
+
+    commit_on_dropped_beat();
+    env.sink.mode = AG_READY_RANDOM;
     env.wait_edges(200);
 
     // DISABLE WHILE PENDING
@@ -534,6 +635,7 @@ endclass
 class ag_test_blank extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("blank", c, a, x, s);
+    env.required_covers = '{"commit_under_traffic", "commit_beat", "defect_beat"};
   endfunction
 
   virtual task body();
@@ -618,6 +720,15 @@ endclass
 class ag_test_reset extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("reset", c, a, x, s);
+    env.required_covers = '{
+        "core_reset_in_run",
+        "core_reset_access_in_flight_pclk_100",
+        "core_reset_access_in_flight_pclk_600",
+        "first_access_after_core_reset_ok|first_access_after_core_reset_error",
+        "short_reset_write_ok|short_reset_write_error",
+        "apb_abandoned_by_presetn",
+        "stall_cycle"
+    };
   endfunction
 
   // every register back at its reset value
@@ -783,6 +894,7 @@ endclass
 class ag_test_apb_errors extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("apb_errors", c, a, x, s);
+    env.required_covers = '{"apb_read_error", "apb_write_error"};
   endfunction
 
   task expect_error(bit write, logic [11:0] address, string what);
