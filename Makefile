@@ -51,7 +51,7 @@ include syn/syn.mk
 TB_FUNC_TESTS := e2e_directed e2e_random latency backpressure commit blank asym reset \
 	apb_errors timing_rms
 
-.PHONY: test-top-func mutants
+.PHONY: test-top-func mutants summary
 
 test-top-func:
 	$(MAKE) --no-print-directory tb-build
@@ -62,3 +62,6 @@ MUTANT_UNITS := vit cond tr eq lvl out regs apb_bridge sync rst prml
 
 mutants:
 	@dv/run_test.sh mutants $(PYTHON) dv/mutants/mutants.py run $(MUTANT_UNITS)
+
+summary:
+	@dv/summary.sh

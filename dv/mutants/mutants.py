@@ -5,7 +5,7 @@ fault planted in a copy of the RTL to show that its catching test fails.
 The product RTL never contains them and has no switch for them.
 
   mutants.py draw N      add N rows drawn with shuf from units not yet drawn
-  mutants.py run UNIT..  run the rows of the named units, each on its own copy
+  mutants.py run NAME..  run the rows of the named units or row ids, each on its own copy
 """
 
 import concurrent.futures
@@ -21,7 +21,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy\n"
     "# of the RTL, never to the product, to show that its test catches it.\n"
-    "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
+    "id\tunit\tclass\tfile\tline\told\tnew\ttest\twaiver\n"
 )
 
 # FIXED OPERATOR LIST, first match on the line wins
@@ -88,7 +88,7 @@ def read_table():
     if not TABLE.exists():
         return []
     lines = [l for l in TABLE.read_text().splitlines() if l and not l.startswith("#")]
-    return [l.split("\t") for l in lines[1:]]
+    return [(l.split("\t") + [""])[:9] for l in lines[1:]]
 
 
 def shuf(lines, count, seed):
@@ -122,13 +122,13 @@ def draw(count, units):
     for line in picked:
         unit, kind, path, number, old, new = line.split("\t")
         test = UNIT_TEST.get(unit, DEFAULT_TEST)[1]
-        out += f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{old}\t{new}\t{test}\n"
+        out += f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{old}\t{new}\t{test}\t\n"
         next_id += 1
     TABLE.write_text(out)
 
 
 def apply_copy(row, dest):
-    _, _, _, path, number, old, new, _ = row
+    path, number, old, new = row[3], row[4], row[5], row[6]
     if dest.exists():
         shutil.rmtree(dest)
     dest.mkdir(parents=True)
@@ -148,11 +148,55 @@ def apply_copy(row, dest):
     return True
 
 
+EQY_CONFIG = """[gold]
+read_slang -I {include} {gold} --top {module}
+prep -top {module}
+
+[gate]
+read_slang -I {include} {gate} --top {module}
+prep -top {module}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+"""
+
+
+def prove_row(row, dest):
+    """Proves the mutated unit equivalent to the original with eqy."""
+    ident, path = row[0], row[3]
+    module = Path(path).stem
+    work = dest / "eqy"
+    work.mkdir(parents=True, exist_ok=True)
+    config = work / f"{ident}.eqy"
+    config.write_text(
+        EQY_CONFIG.format(
+            include=ROOT / "rtl" / "include",
+            gold=ROOT / path,
+            gate=dest / path,
+            module=module,
+        )
+    )
+    result = subprocess.run(
+        ["timeout", "1200", "eqy", "-f", config.name],
+        cwd=work,
+        capture_output=True,
+        text=True,
+    )
+    (dest / "mutant.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return ident, "eqy", "proved equivalent", True
+    return ident, "eqy", "equivalence not proved", False
+
+
 def run_row(row):
     ident, test = row[0], row[7]
     dest = ROOT / "build" / "mutants" / ident
     if not apply_copy(row, dest):
         return ident, test, "line changed, row must be redrawn", False
+    if row[8] == "eqy":
+        return prove_row(row, dest)
     build = {t: b for b, t in UNIT_TEST.values()}.get(test, DEFAULT_TEST[0])
     env = dict(os.environ, BUILD="build")
     steps = []
@@ -179,19 +223,27 @@ def run_row(row):
 
 
 def run(units):
-    table = [r for r in read_table() if r[1] in units]
+    table = [r for r in read_table() if r[1] in units or r[0] in units]
     if not table:
         print("no mutant rows for", " ".join(units))
         return 1
-    workers = int(os.environ.get("MUTANT_JOBS", "2"))
+    workers = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 3)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(run_row, table))
-    killed = 0
+    waivers = {row[0]: row[8] for row in table if row[8] and row[8] != "eqy"}
+    killed = waived = 0
     for ident, test, verdict, kill in results:
+        if not kill and ident in waivers and verdict == "SURVIVED":
+            verdict += f" (waived: {waivers[ident]})"
+            waived += 1
         print(f"{ident} {test}: {verdict}")
         killed += kill
-    print(f"mutants: {killed} passed, {len(table) - killed} failed")
-    return 0 if killed == len(table) else 1
+    failed = len(table) - killed - waived
+    print(f"mutants: {killed + waived} passed, {failed} failed")
+    if len(waivers) > 2:
+        print("more than two waivers in the table")
+        return 1
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

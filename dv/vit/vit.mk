@@ -28,6 +28,7 @@ test-vit:
 	@dv/run_test.sh test-vit $(MAKE) --no-print-directory vit-cases
 
 $(VIT_BIN): $(VIT_SOURCES) rtl/include/ag_defs.vh
+	mkdir -p $(VIT_OBJ)
 	verilator $(VIT_VFLAGS) --Mdir $(VIT_OBJ) -o tb_vit $(VIT_SOURCES)
 
 $(VIT_VECTORS)/%.stim: dv/vit/gen_vectors.py dv/agmodel/detector.py
