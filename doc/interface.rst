@@ -201,6 +201,21 @@ A run is the time between setting and clearing CTRL.ENABLE.
   PHASE_LOCK) set their interrupt bits (DEFECT_END, LOCK) as any other
   change does. Writing ENABLE = 1 while enabled has no effect.
 
+Variant A
+~~~~~~~~~
+
+In variant A the ADC runs at a fixed rate and the interpolator delivers
+channel words on roughly 50% to 97% of the cycles. The rules above hold
+with these differences:
+
+- A word is a valid channel word entering ``ag_cond``. WORD_COUNT and
+  COMMIT_WORD count these words, not ADC words or cycles.
+- The latency from an ADC word to a beat is not fixed, and ``AG_LAT_S``
+  does not apply. Beats keep their order and their words.
+- STICKY.DCO_MIN and STICKY.DCO_MAX flag the lower and upper clamp of the
+  NCO spacing.
+- NCO_MAX must be at least 0x4000 (1.0) and at least NCO_INIT.
+
 Bits of a beat
 ~~~~~~~~~~~~~~
 
