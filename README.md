@@ -104,7 +104,7 @@ set up yet).
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases, 82,416 bundles | `make test-vit` |
 | Modulo comparison proof | proved | spread and order tasks proved by k-induction, link task undecided | `make formal-vit` |
 | Mutants (29 rows, one left the table because it does not build) | every row killed or proved equivalent, at most two waived | 20 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), M22 by eqy in the CI run, 2 waived, 3 survive | `make mutants` |
-| CI wall time of `make lint test elab` | about 10 minutes | CITIME | `.ci/run` |
+| CI wall time of `make lint test elab` | about 10 minutes | 337 s on 8 cores, from a clean clone | `.ci/run` |
 
 ## Known issues
 
