@@ -103,7 +103,7 @@ set up yet).
 | Cells, variant S | about 65,000 | 76,552 (`ag_vit` 25,838, `ag_eq` 27,153, `ag_tr` 11,423) | `make synth` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases, 82,416 bundles | `make test-vit` |
 | Modulo comparison proof | proved | spread and order tasks proved by k-induction, link task undecided | `make formal-vit` |
-| Mutants (29 rows, one left the table because it does not build) | every row killed or proved equivalent, at most two waived | 20 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), M22 by eqy in the CI run, 2 waived, 3 survive | `make mutants` |
+| Mutants (29 rows, one left the table because it does not build) | every row killed or proved equivalent, at most two waived | 20 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), 2 waived, 4 survive | `make mutants` |
 | CI wall time of `make lint test elab` | about 10 minutes | 337 s on 8 cores, from a clean clone | `.ci/run` |
 
 ## Known issues
@@ -115,7 +115,7 @@ the build, and the test runner reads this list.
 - `test-lock_1200` Lock within 8,000 bits is missed in 6 of 40 runs, for the same causes.
 - `test-lock_800` Lock within 8,000 bits is missed in 4 of 40 runs, and one run slips after lock.
 - `test-model-targets` The bit-exact model misses the lock target on 4 of 20 seeds at -4% in closed loop.
-- `mutants` Three rows in `ag_tr_sync.v` survive (M21, M26, M27). They change the start values of the sync tracker (the reset value of the good-sync count, and the miss count and event flag loaded while disabled). No test starts a run in a state where they show, and eqy cannot prove them at unit level because `regs_enable` is free there.
+- `mutants` Four rows survive. M21, M26 and M27 in `ag_tr_sync.v` change the start values of the sync tracker (the reset value of the good-sync count, and the miss count and event flag loaded while disabled). No test starts a run in a state where they show, and eqy cannot prove them at unit level because `regs_enable` is free there. M22 in `ag_eq.v` runs a partial-sum loop one group past its end, which writes nothing; its eqy proof did not finish in 20 minutes.
 - The phase lock flag can stay set while the loop slips slowly (2 of 120 runs in the closed-loop study of the timing notes), because the criterion only bounds the sync spacing error.
 - The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - `formal-vit` fails: the link task, which carries the spread bound from the normalized model to the rebased one, is undecided. It is not in CI yet.
