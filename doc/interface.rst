@@ -482,9 +482,9 @@ and ignore writes. Classes:
      - ADAPT
      - shadow
      - RW
-     - 0x06A
+     - 0x362
      - [3:0] MU shift, [7:4] LEVEL shift, [8] LMS_EN, [9] LEVEL_EN.
-       Group 3.
+       Group 3. Both loops run from reset, with MU 2 and LEVEL 6.
 
 Readback of a shadow register returns the shadow copy, with the field
 zero-extended (COEF and LEVEL are not sign-extended). COMMIT_STATUS.MASK

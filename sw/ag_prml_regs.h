@@ -205,7 +205,7 @@
 #define AG_PREFILTER_RESET    0x00000000u
 #define AG_COEF_RESET(i)      ((unsigned)(i) == 5u ? 0x00000080u : 0x00000000u)
 #define AG_LOOP_GAIN_RESET    0x00CA8743u
-#define AG_ADAPT_RESET        0x0000006Au
+#define AG_ADAPT_RESET        0x00000362u
 
 /* Initial levels, the ideal levels of PR(1,2,2,2,1) as register values */
 #define AG_LEVEL0_RESET  0x000000C0u /* -64 */

@@ -58,6 +58,9 @@ localparam integer AG_AD_LMS_EN = 8;
 localparam integer AG_AD_LVL_EN = 9;
 localparam integer AG_ADAPT_W = 10;
 
+// EQUALIZER ERROR, per word, for the quality measure
+localparam integer AG_ERRSQ_W = 18;  // sum over the lanes of (y - ideal level)^2
+
 // AXI4-STREAM SIDEBAND
 localparam integer AG_TDATA_W = 8;
 localparam integer AG_TUSER_W = 12;

@@ -84,7 +84,7 @@ localparam [15:0] AG_NCO_INIT_RESET = 16'h4000;  // 1.0 ADC samples, unsigned Q2
 localparam [15:0] AG_NCO_MAX_RESET = 16'h8800;  // 2.125 ADC samples
 localparam AG_PREFILTER_RESET = 1'b0;  // raises phase detector noise on the nominal channel
 localparam [23:0] AG_LOOP_GAIN_RESET = {4'd12, 4'd10, 4'd8, 4'd7, 4'd4, 4'd3};
-localparam [9:0] AG_ADAPT_RESET = {1'b0, 1'b0, 4'd6, 4'd10};
+localparam [9:0] AG_ADAPT_RESET = {1'b1, 1'b1, 4'd6, 4'd2};  // both loops on, MU 2, LEVEL 6
 localparam [9:0] AG_COEF_CENTER_RESET = 10'd128;  // 1.0 at tap 5, other taps 0
 localparam integer AG_COEF_CENTER = 5;
 
