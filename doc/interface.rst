@@ -280,6 +280,7 @@ and ignore writes. Classes:
 - *command*: a write acts at once, on the bytes whose strobes are high. A
   COMMIT with ``pstrb[0]`` low has no effect.
 - *status*: read only. A write returns ``pslverr``.
+- *counter*: read and write at any time. A write loads the written bytes.
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +341,13 @@ and ignore writes. Classes:
      - RO
      - 0
      - Words captured in the current or latest run
+   * - 0x024
+     - LOCK_WORDS
+     - status
+     - RO
+     - 0
+     - WORD_COUNT as read in the first cycle of the run with
+       STATUS.PHASE_LOCK high. Zero until then.
    * - 0x030
      - STATUS
      - status
@@ -357,8 +365,8 @@ and ignore writes. Classes:
      - command
      - W1C
      - 0
-     - [0] LOCK (PHASE_LOCK changed), [1] DEFECT_START, [2] DEFECT_END,
-       [3] DROP, [4] COMMIT (a commit completed)
+     - [0] LOCK_GAIN, [1] DEFECT_START, [2] DEFECT_END, [3] DROP,
+       [4] COMMIT, [5] LOCK_LOSS, [6] CNT_SAT, [7] QUAL, [8] SNAP
    * - 0x044
      - INT_ENABLE
      - command
@@ -367,28 +375,67 @@ and ignore writes. Classes:
      - Same bits as INT_STATUS
    * - 0x050
      - CNT_DROP
-     - status
-     - RO
+     - counter
+     - RW
      - 0
-     - Dropped beats, saturating
+     - Dropped beats
    * - 0x054
      - CNT_DEFECT
-     - status
-     - RO
+     - counter
+     - RW
      - 0
-     - Defect entries, saturating
+     - Defect entries
    * - 0x058
      - CNT_REPAIR
-     - status
-     - RO
+     - counter
+     - RW
      - 0
-     - Run-length repairs, saturating
+     - Run-length repairs
    * - 0x05C
      - CNT_CLEAR
      - command
      - WO
      - 0
-     - [0] CNT_DROP, [1] CNT_DEFECT, [2] CNT_REPAIR. Reads zero.
+     - [0] CNT_DROP, [1] CNT_DEFECT, [2] CNT_REPAIR, [3] CNT_SYNC_MISS,
+       [4] CNT_LOCK_LOSS. Reads zero.
+   * - 0x060
+     - CNT_SYNC_MISS
+     - counter
+     - RW
+     - 0
+     - Missed syncs while frequency locked
+   * - 0x064
+     - CNT_LOCK_LOSS
+     - counter
+     - RW
+     - 0
+     - Falls of STATUS.PHASE_LOCK during a run
+   * - 0x070
+     - QUAL_SUM
+     - status
+     - RO
+     - 0
+     - Sum of squared equalizer errors over the latest complete window,
+       saturating at 0xFFFFFFFF
+   * - 0x074
+     - QUAL_COUNT
+     - status
+     - RO
+     - 0
+     - Windows completed in the current or latest run, wraps
+   * - 0x080
+     - SNAP_CTRL
+     - command
+     - WO
+     - 0
+     - [0] TAKE. Reads zero.
+   * - 0x084
+     - SNAP_STATUS
+     - status
+     - RO
+     - 0
+     - [0] BUSY, [1] VALID (the copy holds a snapshot), [15:8] SEQ
+       (completed snapshots modulo 256)
    * - 0x100
      - TARGET
      - static
@@ -459,6 +506,12 @@ and ignore writes. Classes:
      - RW
      - 0
      - [0] boost prefilter ahead of the timing detectors
+   * - 0x12C
+     - QUAL_WINDOW
+     - static
+     - RW
+     - 12
+     - [4:0] LOG2, the quality window is 2\ :sup:`LOG2` words
    * - 0x200 + 4i
      - COEF0 to COEF10
      - shadow
@@ -485,9 +538,54 @@ and ignore writes. Classes:
      - 0x362
      - [3:0] MU shift, [7:4] LEVEL shift, [8] LMS_EN, [9] LEVEL_EN.
        Group 3. Both loops run from reset, with MU 2 and LEVEL 6.
+   * - 0x300 + 4i
+     - SNAP_COEF0 to SNAP_COEF10
+     - status
+     - RO
+     - 0
+     - [9:0] live coefficient of the snapshot word
+   * - 0x340 + 4i
+     - SNAP_LEVEL0 to SNAP_LEVEL15
+     - status
+     - RO
+     - 0
+     - [7:0] live level of the snapshot word
+   * - 0x380
+     - SNAP_WORD
+     - status
+     - RO
+     - 0
+     - Word number of the snapshot
+   * - 0x384
+     - SNAP_DCO
+     - status
+     - RO
+     - 0
+     - [13:0] ``dco_word`` in variant S, [15:0] NCO step in variant A
+   * - 0x388
+     - SNAP_INTEG
+     - status
+     - RO
+     - 0
+     - Loop integrator, zero-extended
+   * - 0x38C
+     - SNAP_LOCK
+     - status
+     - RO
+     - 0
+     - [0] FREQ_LOCK, [1] PHASE_LOCK, [2] DEFECT
+   * - 0x390 to 0x3A8
+     - SNAP_LOCK_WORDS, SNAP_CNT_DROP, SNAP_CNT_DEFECT, SNAP_CNT_REPAIR,
+       SNAP_CNT_SYNC_MISS, SNAP_CNT_LOCK_LOSS, SNAP_QUAL_SUM
+     - status
+     - RO
+     - 0
+     - Copies of LOCK_WORDS, the five counters and QUAL_SUM, in this
+       order, 4 bytes apart
 
 Readback of a shadow register returns the shadow copy, with the field
-zero-extended (COEF and LEVEL are not sign-extended). COMMIT_STATUS.MASK
+zero-extended (COEF and LEVEL are not sign-extended). SNAP_COEF and
+SNAP_LEVEL read the same way. COMMIT_STATUS.MASK
 shows the mask of the latest COMMIT, also of one written while disabled. The level index
 order is the ascending order of the five-bit NRZ pattern value
 *a(k)·1 + a(k-1)·2 + a(k-2)·4 + a(k-3)·8 + a(k-4)·16* over the 16 patterns
@@ -508,7 +606,9 @@ An access ends with ``pslverr`` and has no effect when:
   bridge has not yet seen the answer, or the request rose while the core
   was still in reset.
 
-Reads of COMMIT and CNT_CLEAR return zero without an error.
+Reads of COMMIT, CNT_CLEAR and SNAP_CTRL return zero without an error.
+SNAP_CTRL.TAKE written while SNAP_STATUS.BUSY is high returns
+``pslverr`` and has no effect.
 
 Commit
 ------
@@ -545,6 +645,20 @@ Where requests meet:
      - Marks a word and completes as usual. No group changes.
    * - Counter clear and increment at one edge
      - The counter takes the value of that edge's increment (0 or 1).
+   * - Counter write and increment at one edge
+     - The counter takes the written value plus that edge's increment,
+       saturating.
+   * - Snapshot capture and counter clear or write at one edge
+     - The copy holds the value from before the edge. The counter clears
+       or loads as usual.
+   * - Snapshot and commit on the same word
+     - The copy holds the committed coefficients and levels, because they
+       are the live sets of that word.
+   * - SNAP_CTRL.TAKE while BUSY
+     - ``pslverr``, no effect.
+   * - CTRL.ENABLE cleared while BUSY
+     - The snapshot is abandoned at that edge. BUSY clears, and VALID,
+       SEQ and the copy keep their values. SNAP is not set.
    * - W1C write and a new event at one edge
      - The bit is set. The event wins.
    * - Counter at its maximum
@@ -632,8 +746,8 @@ Interrupts
      - Source
      - Set when
    * - 0
-     - LOCK
-     - STATUS.PHASE_LOCK changes
+     - LOCK_GAIN
+     - STATUS.PHASE_LOCK rises
    * - 1
      - DEFECT_START
      - the defect detector enters the defect state
@@ -646,21 +760,92 @@ Interrupts
    * - 4
      - COMMIT
      - a commit completes
+   * - 5
+     - LOCK_LOSS
+     - STATUS.PHASE_LOCK falls while CTRL.ENABLE is high
+   * - 6
+     - CNT_SAT
+     - an increment takes a counter to 0xFFFFFFFF
+   * - 7
+     - QUAL
+     - a quality window completes
+   * - 8
+     - SNAP
+     - a snapshot completes
 
-DROP is set at the edge that drops the beat and COMMIT at the edge at
-which the commit completes. LOCK, DEFECT_START and DEFECT_END are set one
-edge after STATUS.PHASE_LOCK or STATUS.DEFECT changes, because each flag is
-compared with its value at the previous ``clk`` edge (zero after
-``rst_n``). ``irq`` changes at the same edge as INT_STATUS or INT_ENABLE,
+DROP is set at the edge that drops the beat, COMMIT at the edge at which
+the commit completes, CNT_SAT at the edge of the increment, QUAL at the
+edge that loads QUAL_SUM and SNAP at the edge that loads the copy.
+LOCK_GAIN, LOCK_LOSS, DEFECT_START and DEFECT_END are set one edge after
+STATUS.PHASE_LOCK or STATUS.DEFECT changes, because each flag is compared
+with its value at the previous ``clk`` edge (zero after ``rst_n``). A fall
+of PHASE_LOCK caused by clearing CTRL.ENABLE is therefore no LOCK_LOSS,
+because ENABLE is already low when it is seen. ``irq`` changes at the same edge as INT_STATUS or INT_ENABLE,
 so it always equals ``|(INT_STATUS & INT_ENABLE)`` as software reads them.
 
 Counters
 --------
 
 CNT_DROP counts dropped beats, CNT_DEFECT counts defect entries and
-CNT_REPAIR counts run-length repairs. Counters are 32 bits, saturate, keep
-their value across runs and clear on CNT_CLEAR or ``rst_n``. Each counter
-steps at the same edge as the matching interrupt bit.
+CNT_REPAIR counts run-length repairs. CNT_SYNC_MISS counts the syncs that
+the sync tracker of the timing recovery notes misses while frequency
+locked (the flywheel case). CNT_LOCK_LOSS counts LOCK_LOSS events.
+Counters are 32 bits, saturate at 0xFFFFFFFF, keep their value across runs
+and clear on their CNT_CLEAR bit or ``rst_n``. A write loads a counter, so
+software can preset one. Each counter steps at the same edge as the
+matching interrupt bit, and CNT_SYNC_MISS at the edge after the word whose
+sync was missed leaves the timing loop's sync tracker.
+
+Lock state
+----------
+
+STATUS.FREQ_LOCK and STATUS.PHASE_LOCK follow the lock detector of the
+timing recovery notes. LOCK_WORDS clears when a run starts and takes the
+value of WORD_COUNT in the first cycle of the run in which PHASE_LOCK reads
+high, so it gives the words from enable to the first phase lock. It holds
+that value to the end of the run and after it.
+
+Quality measure
+---------------
+
+For every word *m* whose decisions have reached the equalizer's
+adaptation (the error stage of the adaptation notes), the block forms
+*E(m)*, the sum over the four lanes of *e(k)*\ :sup:`2`, where *e(k)* is
+the equalized sample less the ideal PR target level of its decided
+pattern, unquantized. Words with the defect flag are skipped. The block
+adds *E(m)* of 2\ :sup:`LOG2` consecutive non-defect words of a run, in
+word order and starting with the first of the run, and then loads the sum
+into QUAL_SUM (saturating), steps QUAL_COUNT and sets INT_STATUS.QUAL.
+The next window starts with the next such word. QUAL_COUNT clears when a
+run starts, and a partial window at the end of a run is discarded.
+QUAL_SUM keeps its value across runs until the next window completes.
+Divided by 2\ :sup:`LOG2+2`, it estimates the mean square error of the
+equalizer in codes squared.
+
+Snapshot
+--------
+
+Writing SNAP_CTRL.TAKE while enabled sets SNAP_STATUS.BUSY. The
+snapshot word *n* is the first word to reach the equalizer input
+(``ag_eq``) after the edge of that write. The block copies:
+
+- the live coefficients that filter word *n* and the live levels with
+  which word *n* is detected;
+- ``dco_word`` (variant S) or the NCO step (variant A), the loop
+  integrator, STATUS bits [2:0], LOCK_WORDS, the five counters and
+  QUAL_SUM as they read in the cycle in which word *n* is at the
+  equalizer input.
+
+The parts are gathered in a staging copy. At the edge at which the last
+part (the levels) is taken, the staging copy replaces the readable copy
+whole, SNAP_WORD takes *n*, BUSY clears, VALID sets, SEQ steps and
+INT_STATUS.SNAP sets. A copy being read is never changed in part, and
+software that reads SEQ before and after reading the copy knows whether
+the copy was replaced meanwhile.
+
+Writing TAKE while disabled copies the current values at once. The live
+coefficients and levels are then the committed ones, and SNAP_WORD takes
+the value of WORD_COUNT.
 
 WORD_COUNT is a plain 32-bit counter and wraps. COMMIT_WORD holds the
 counter value of the marked word modulo 2\ :sup:`32`.

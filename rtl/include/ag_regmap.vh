@@ -13,6 +13,7 @@ localparam [11:0] AG_REG_COMMIT = 12'h014;
 localparam [11:0] AG_REG_COMMIT_STATUS = 12'h018;
 localparam [11:0] AG_REG_COMMIT_WORD = 12'h01C;
 localparam [11:0] AG_REG_WORD_COUNT = 12'h020;
+localparam [11:0] AG_REG_LOCK_WORDS = 12'h024;
 localparam [11:0] AG_REG_STATUS = 12'h030;
 localparam [11:0] AG_REG_STICKY = 12'h034;
 localparam [11:0] AG_REG_INT_STATUS = 12'h040;
@@ -21,6 +22,12 @@ localparam [11:0] AG_REG_CNT_DROP = 12'h050;
 localparam [11:0] AG_REG_CNT_DEFECT = 12'h054;
 localparam [11:0] AG_REG_CNT_REPAIR = 12'h058;
 localparam [11:0] AG_REG_CNT_CLEAR = 12'h05C;
+localparam [11:0] AG_REG_CNT_SYNC_MISS = 12'h060;
+localparam [11:0] AG_REG_CNT_LOCK_LOSS = 12'h064;
+localparam [11:0] AG_REG_QUAL_SUM = 12'h070;
+localparam [11:0] AG_REG_QUAL_COUNT = 12'h074;
+localparam [11:0] AG_REG_SNAP_CTRL = 12'h080;
+localparam [11:0] AG_REG_SNAP_STATUS = 12'h084;
 
 // STATIC CONFIGURATION, writable only while disabled
 localparam [11:0] AG_REG_TARGET = 12'h100;
@@ -34,12 +41,28 @@ localparam [11:0] AG_REG_LOCK_TIME = 12'h11C;
 localparam [11:0] AG_REG_NCO_INIT = 12'h120;
 localparam [11:0] AG_REG_NCO_MAX = 12'h124;
 localparam [11:0] AG_REG_PREFILTER = 12'h128;
+localparam [11:0] AG_REG_QUAL_WINDOW = 12'h12C;
 
 // SHADOW BANK
 localparam [11:0] AG_REG_COEF0 = 12'h200;  // COEF0 to COEF10, 4 bytes apart
 localparam [11:0] AG_REG_LEVEL0 = 12'h240;  // LEVEL0 to LEVEL15, 4 bytes apart
 localparam [11:0] AG_REG_LOOP_GAIN = 12'h280;
 localparam [11:0] AG_REG_ADAPT = 12'h284;
+
+// SNAPSHOT COPY, read only
+localparam [11:0] AG_REG_SNAP_COEF0 = 12'h300;  // SNAP_COEF0 to SNAP_COEF10, 4 bytes apart
+localparam [11:0] AG_REG_SNAP_LEVEL0 = 12'h340;  // SNAP_LEVEL0 to SNAP_LEVEL15, 4 bytes apart
+localparam [11:0] AG_REG_SNAP_WORD = 12'h380;
+localparam [11:0] AG_REG_SNAP_DCO = 12'h384;
+localparam [11:0] AG_REG_SNAP_INTEG = 12'h388;
+localparam [11:0] AG_REG_SNAP_LOCK = 12'h38C;
+localparam [11:0] AG_REG_SNAP_LOCK_WORDS = 12'h390;
+localparam [11:0] AG_REG_SNAP_CNT_DROP = 12'h394;
+localparam [11:0] AG_REG_SNAP_CNT_DEFECT = 12'h398;
+localparam [11:0] AG_REG_SNAP_CNT_REPAIR = 12'h39C;
+localparam [11:0] AG_REG_SNAP_CNT_SYNC_MISS = 12'h3A0;
+localparam [11:0] AG_REG_SNAP_CNT_LOCK_LOSS = 12'h3A4;
+localparam [11:0] AG_REG_SNAP_QUAL_SUM = 12'h3A8;
 
 // CTRL FIELDS
 localparam integer AG_CTRL_ENABLE = 0;
@@ -58,18 +81,31 @@ localparam integer AG_ST_ENABLED = 3;
 localparam integer AG_SK_DCO_MIN = 0;
 localparam integer AG_SK_DCO_MAX = 1;
 
+// SNAP_CTRL AND SNAP_STATUS FIELDS
+localparam integer AG_SNAP_TAKE = 0;
+localparam integer AG_SS_BUSY = 0;
+localparam integer AG_SS_VALID = 1;
+localparam integer AG_SS_SEQ = 8;  // [15:8], completed snapshots modulo 256
+
 // INTERRUPT SOURCES
-localparam integer AG_IRQ_LOCK = 0;
+localparam integer AG_IRQ_LOCK_GAIN = 0;
 localparam integer AG_IRQ_DEFECT_START = 1;
 localparam integer AG_IRQ_DEFECT_END = 2;
 localparam integer AG_IRQ_DROP = 3;
 localparam integer AG_IRQ_COMMIT = 4;
-localparam integer AG_NIRQ = 5;
+localparam integer AG_IRQ_LOCK_LOSS = 5;
+localparam integer AG_IRQ_CNT_SAT = 6;
+localparam integer AG_IRQ_QUAL = 7;
+localparam integer AG_IRQ_SNAP = 8;
+localparam integer AG_NIRQ = 9;
 
 // COUNTER CLEAR FIELDS
 localparam integer AG_CC_DROP = 0;
 localparam integer AG_CC_DEFECT = 1;
 localparam integer AG_CC_REPAIR = 2;
+localparam integer AG_CC_SYNC_MISS = 3;
+localparam integer AG_CC_LOCK_LOSS = 4;
+localparam integer AG_NCNT = 5;
 
 // RESET VALUES
 localparam [19:0] AG_TARGET_RESET = 20'h1_2221;  // PR(1,2,2,2,1), tap a in [3:0]
@@ -82,6 +118,7 @@ localparam [31:0] AG_LOCK_CFG_RESET = 32'h6F87_5440;  // fields in the timing no
 localparam [31:0] AG_LOCK_TIME_RESET = 32'h0000_0331;  // fields in the timing notes
 localparam [15:0] AG_NCO_INIT_RESET = 16'h4000;  // 1.0 ADC samples, unsigned Q2.14
 localparam [15:0] AG_NCO_MAX_RESET = 16'h8800;  // 2.125 ADC samples
+localparam [4:0] AG_QUAL_WINDOW_RESET = 5'd12;  // 4,096 words
 localparam AG_PREFILTER_RESET = 1'b0;  // raises phase detector noise on the nominal channel
 localparam [23:0] AG_LOOP_GAIN_RESET = {4'd12, 4'd10, 4'd8, 4'd7, 4'd4, 4'd3};
 localparam [9:0] AG_ADAPT_RESET = {1'b1, 1'b1, 4'd6, 4'd2};  // both loops on, MU 2, LEVEL 6
