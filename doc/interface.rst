@@ -608,7 +608,8 @@ An access ends with ``pslverr`` and has no effect when:
 
 Reads of COMMIT, CNT_CLEAR and SNAP_CTRL return zero without an error.
 SNAP_CTRL.TAKE written while SNAP_STATUS.BUSY is high returns
-``pslverr`` and has no effect.
+``pslverr`` and has no effect. As with COMMIT, this holds for every write
+to SNAP_CTRL while BUSY is high, whatever its data and strobes.
 
 Commit
 ------
@@ -765,7 +766,8 @@ Interrupts
      - STATUS.PHASE_LOCK falls while CTRL.ENABLE is high
    * - 6
      - CNT_SAT
-     - an increment takes a counter to 0xFFFFFFFF
+     - an increment takes a counter to 0xFFFFFFFF, also from a value of
+       0xFFFFFFFE written at the same edge
    * - 7
      - QUAL
      - a quality window completes
@@ -802,7 +804,8 @@ Lock state
 STATUS.FREQ_LOCK and STATUS.PHASE_LOCK follow the lock detector of the
 timing recovery notes. LOCK_WORDS clears when a run starts and takes the
 value of WORD_COUNT in the first cycle of the run in which PHASE_LOCK reads
-high, so it gives the words from enable to the first phase lock. It holds
+high, so it gives the words from enable to the first phase lock. Only
+cycles in which CTRL.ENABLE reads one belong to the run here. It holds
 that value to the end of the run and after it.
 
 Quality measure
@@ -827,7 +830,11 @@ Snapshot
 
 Writing SNAP_CTRL.TAKE while enabled sets SNAP_STATUS.BUSY. The
 snapshot word *n* is the first word to reach the equalizer input
-(``ag_eq``) after the edge of that write. The block copies:
+(``ag_eq``) after the edge of that write. It is the word at that input in
+the first cycle after the write edge in which a word is there, so a word
+that arrives at the write edge itself counts, and in variant S in mid-run
+*n* is the value that WORD_COUNT takes at the write edge less four. The
+block copies:
 
 - the live coefficients that filter word *n* and the live levels with
   which word *n* is detected;

@@ -14,10 +14,20 @@ module ag_regs (
     cond_take,
     cond_marker_take,
     cond_defect,
+    cond_valid_s3,
     tr_freq_lock,
     tr_phase_lock,
     tr_clamp_min,
     tr_clamp_max,
+    tr_sync_miss,
+    tr_dco_word,
+    tr_integ,
+    eq_valid_s4,
+    eq_coef_live,
+    eq_err_valid,
+    eq_err_defect,
+    eq_err_sumsq,
+    lvl_levels,
     out_drop,
     out_marker_done,
     vit_repair,
@@ -63,6 +73,7 @@ module ag_regs (
   localparam integer HW_TAPS = 12;
   localparam integer HW_LEVELS = 20;
   localparam integer STAGE_N = 2;  // edges from the answer edge to the access
+  localparam integer LOCK_W = 3;  // STATUS bits [2:0], copied by the snapshot
 
   input wire clk;
   input wire rst_n;
@@ -80,10 +91,20 @@ module ag_regs (
   input wire cond_take;
   input wire cond_marker_take;
   input wire cond_defect;
+  input wire cond_valid_s3;
   input wire tr_freq_lock;
   input wire tr_phase_lock;
   input wire tr_clamp_min;
   input wire tr_clamp_max;
+  input wire tr_sync_miss;
+  input wire [AG_DCO_W-1:0] tr_dco_word;
+  input wire [AG_INTEG_W-1:0] tr_integ;
+  input wire eq_valid_s4;
+  input wire [AG_COEF_BUS_W-1:0] eq_coef_live;
+  input wire eq_err_valid;
+  input wire eq_err_defect;
+  input wire [AG_ERRSQ_W-1:0] eq_err_sumsq;
+  input wire [AG_LVL_BUS_W-1:0] lvl_levels;
   input wire out_drop;
   input wire out_marker_done;
   input wire vit_repair;
@@ -145,6 +166,8 @@ module ag_regs (
   reg                       hit_commit_word;
   wire                      decode_word_count;
   reg                       hit_word_count;
+  wire                      decode_lock_words;
+  reg                       hit_lock_words;
   wire                      decode_status;
   reg                       hit_status;
   wire                      decode_sticky;
@@ -161,6 +184,18 @@ module ag_regs (
   reg                       hit_cnt_repair;
   wire                      decode_cnt_clear;
   reg                       hit_cnt_clear;
+  wire                      decode_cnt_sync_miss;
+  reg                       hit_cnt_sync_miss;
+  wire                      decode_cnt_lock_loss;
+  reg                       hit_cnt_lock_loss;
+  wire                      decode_qual_sum;
+  reg                       hit_qual_sum;
+  wire                      decode_qual_count;
+  reg                       hit_qual_count;
+  wire                      decode_snap_ctrl;
+  reg                       hit_snap_ctrl;
+  wire                      decode_snap_status;
+  reg                       hit_snap_status;
   wire                      decode_target;
   reg                       hit_target;
   wire                      decode_dco_init;
@@ -183,6 +218,8 @@ module ag_regs (
   reg                       hit_nco_max;
   wire                      decode_prefilter;
   reg                       hit_prefilter;
+  wire                      decode_qual_window;
+  reg                       hit_qual_window;
   wire                      decode_coef;
   reg                       hit_coef;
   wire                      decode_level;
@@ -191,7 +228,14 @@ module ag_regs (
   reg                       hit_loop_gain;
   wire                      decode_adapt;
   reg                       hit_adapt;
+  wire                      decode_snap_coef;
+  reg                       hit_snap_coef;
+  wire                      decode_snap_level;
+  reg                       hit_snap_level;
+  wire                      decode_snap_misc;
+  reg                       hit_snap_misc;
   wire                      class_status;
+  wire                      class_counter;
   wire                      class_static;
   wire                      class_shadow;
   wire                      class_command;
@@ -214,6 +258,8 @@ module ag_regs (
   wire                      regs_commit_done;
   reg  [        DATA_W-1:0] regs_word_count_q;
   reg  [        DATA_W-1:0] regs_commit_word_q;
+  reg  [        DATA_W-1:0] regs_lock_words_q;
+  reg                       regs_lock_seen_q;  // LOCK_WORDS taken in this run
 
   // STATIC CONFIGURATION
   reg  [   AG_TARGET_W-1:0] regs_target_q;
@@ -227,6 +273,7 @@ module ag_regs (
   reg  [         NCO_W-1:0] regs_nco_init_q;
   reg  [         NCO_W-1:0] regs_nco_max_q;
   reg                       regs_prefilter_q;
+  reg  [  AG_QW_LOG2_W-1:0] regs_qual_log2_q;
   wire                      regs_static_wr;
 
   // SHADOW BANK READBACK
@@ -243,6 +290,23 @@ module ag_regs (
   wire [        DATA_W-1:0] status_cnt_drop;
   wire [        DATA_W-1:0] status_cnt_defect;
   wire [        DATA_W-1:0] status_cnt_repair;
+  wire [        DATA_W-1:0] status_cnt_sync_miss;
+  wire [        DATA_W-1:0] status_cnt_lock_loss;
+  wire [       AG_NCNT-1:0] status_count_wr;
+
+  // QUALITY MEASURE
+  wire [        DATA_W-1:0] qual_sum;
+  wire [        DATA_W-1:0] qual_count;
+  wire                      qual_done;
+
+  // SNAPSHOT
+  wire                      snap_take;
+  wire [        LOCK_W-1:0] snap_lock_bits;
+  wire [        DATA_W-1:0] snap_read;
+  wire                      snap_busy;
+  wire                      snap_valid;
+  wire [   AG_SS_SEQ_W-1:0] snap_seq;
+  wire                      snap_done;
 
   // REQUEST SYNCHRONIZER
   ag_sync #(
@@ -313,6 +377,7 @@ module ag_regs (
   assign decode_commit_status = (regs_addr_q == AG_REG_COMMIT_STATUS);
   assign decode_commit_word = (regs_addr_q == AG_REG_COMMIT_WORD);
   assign decode_word_count = (regs_addr_q == AG_REG_WORD_COUNT);
+  assign decode_lock_words = (regs_addr_q == AG_REG_LOCK_WORDS);
   assign decode_status = (regs_addr_q == AG_REG_STATUS);
   assign decode_sticky = (regs_addr_q == AG_REG_STICKY);
   assign decode_int_status = (regs_addr_q == AG_REG_INT_STATUS);
@@ -321,6 +386,12 @@ module ag_regs (
   assign decode_cnt_defect = (regs_addr_q == AG_REG_CNT_DEFECT);
   assign decode_cnt_repair = (regs_addr_q == AG_REG_CNT_REPAIR);
   assign decode_cnt_clear = (regs_addr_q == AG_REG_CNT_CLEAR);
+  assign decode_cnt_sync_miss = (regs_addr_q == AG_REG_CNT_SYNC_MISS);
+  assign decode_cnt_lock_loss = (regs_addr_q == AG_REG_CNT_LOCK_LOSS);
+  assign decode_qual_sum = (regs_addr_q == AG_REG_QUAL_SUM);
+  assign decode_qual_count = (regs_addr_q == AG_REG_QUAL_COUNT);
+  assign decode_snap_ctrl = (regs_addr_q == AG_REG_SNAP_CTRL);
+  assign decode_snap_status = (regs_addr_q == AG_REG_SNAP_STATUS);
   assign decode_target = (regs_addr_q == AG_REG_TARGET);
   assign decode_dco_init = (regs_addr_q == AG_REG_DCO_INIT);
   assign decode_dco_min = (regs_addr_q == AG_REG_DCO_MIN);
@@ -332,11 +403,17 @@ module ag_regs (
   assign decode_nco_init = (regs_addr_q == AG_REG_NCO_INIT);
   assign decode_nco_max = (regs_addr_q == AG_REG_NCO_MAX);
   assign decode_prefilter = (regs_addr_q == AG_REG_PREFILTER);
+  assign decode_qual_window = (regs_addr_q == AG_REG_QUAL_WINDOW);
   assign decode_coef = regs_aligned & (regs_block == AG_REG_COEF0[ADDR_W-1:BLOCK_LSB]) &
       (regs_index < AG_NTAP[INDEX_W-1:0]);
   assign decode_level = regs_aligned & (regs_block == AG_REG_LEVEL0[ADDR_W-1:BLOCK_LSB]);
   assign decode_loop_gain = (regs_addr_q == AG_REG_LOOP_GAIN);
   assign decode_adapt = (regs_addr_q == AG_REG_ADAPT);
+  assign decode_snap_coef = regs_aligned &
+      (regs_block == AG_REG_SNAP_COEF0[ADDR_W-1:BLOCK_LSB]) & (regs_index < AG_NTAP[INDEX_W-1:0]);
+  assign decode_snap_level = regs_aligned & (regs_block == AG_REG_SNAP_LEVEL0[ADDR_W-1:BLOCK_LSB]);
+  assign decode_snap_misc = regs_aligned & (regs_block == AG_REG_SNAP_WORD[ADDR_W-1:BLOCK_LSB]) &
+      (regs_index <= AG_REG_SNAP_QUAL_SUM[BLOCK_LSB-1:2]);
 
   // Registered decode, loaded while the access copy is stable
   always @(posedge clk) begin
@@ -349,6 +426,7 @@ module ag_regs (
       hit_commit_status <= decode_commit_status;
       hit_commit_word <= decode_commit_word;
       hit_word_count <= decode_word_count;
+      hit_lock_words <= decode_lock_words;
       hit_status <= decode_status;
       hit_sticky <= decode_sticky;
       hit_int_status <= decode_int_status;
@@ -357,6 +435,12 @@ module ag_regs (
       hit_cnt_defect <= decode_cnt_defect;
       hit_cnt_repair <= decode_cnt_repair;
       hit_cnt_clear <= decode_cnt_clear;
+      hit_cnt_sync_miss <= decode_cnt_sync_miss;
+      hit_cnt_lock_loss <= decode_cnt_lock_loss;
+      hit_qual_sum <= decode_qual_sum;
+      hit_qual_count <= decode_qual_count;
+      hit_snap_ctrl <= decode_snap_ctrl;
+      hit_snap_status <= decode_snap_status;
       hit_target <= decode_target;
       hit_dco_init <= decode_dco_init;
       hit_dco_min <= decode_dco_min;
@@ -368,26 +452,35 @@ module ag_regs (
       hit_nco_init <= decode_nco_init;
       hit_nco_max <= decode_nco_max;
       hit_prefilter <= decode_prefilter;
+      hit_qual_window <= decode_qual_window;
       hit_coef <= decode_coef;
       hit_level <= decode_level;
       hit_loop_gain <= decode_loop_gain;
       hit_adapt <= decode_adapt;
+      hit_snap_coef <= decode_snap_coef;
+      hit_snap_level <= decode_snap_level;
+      hit_snap_misc <= decode_snap_misc;
     end
   end
 
   // ACCESS CLASSES
   assign class_status = hit_id | hit_version | hit_hwcfg | hit_commit_status | hit_commit_word |
-      hit_word_count | hit_status | hit_cnt_drop | hit_cnt_defect | hit_cnt_repair;
+      hit_word_count | hit_lock_words | hit_status | hit_qual_sum | hit_qual_count |
+      hit_snap_status | hit_snap_coef | hit_snap_level | hit_snap_misc;
+  assign class_counter = hit_cnt_drop | hit_cnt_defect | hit_cnt_repair | hit_cnt_sync_miss |
+      hit_cnt_lock_loss;
   assign class_static = hit_target | hit_dco_init | hit_dco_min | hit_dco_max | hit_defect_level |
-      hit_defect_time | hit_lock_cfg | hit_lock_time | hit_nco_init | hit_nco_max | hit_prefilter;
+      hit_defect_time | hit_lock_cfg | hit_lock_time | hit_nco_init | hit_nco_max | hit_prefilter |
+      hit_qual_window;
   assign class_shadow = hit_coef | hit_level | hit_loop_gain | hit_adapt;
   assign class_command = hit_ctrl | hit_commit | hit_sticky | hit_int_status | hit_int_enable |
-      hit_cnt_clear;
-  assign regs_mapped = class_status | class_static | class_shadow | class_command;
+      hit_cnt_clear | hit_snap_ctrl;
+  assign regs_mapped = class_status | class_counter | class_static | class_shadow | class_command;
 
   assign regs_error = ~regs_mapped | (regs_write_q & class_status) |
       (regs_write_q & class_static & regs_enable_q) |
-      (regs_write_q & (class_shadow | hit_commit) & regs_pending_q);
+      (regs_write_q & (class_shadow | hit_commit) & regs_pending_q) |
+      (regs_write_q & hit_snap_ctrl & snap_busy);
 
   // WRITE DATA
   assign regs_wr = regs_access & regs_write_q & ~regs_error;
@@ -458,6 +551,20 @@ module ag_regs (
     end
   end
 
+  // LOCK WORDS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_lock_words_q <= {DATA_W{1'b0}};
+      regs_lock_seen_q  <= 1'b0;
+    end else if (regs_enable_rise) begin
+      regs_lock_words_q <= {DATA_W{1'b0}};
+      regs_lock_seen_q  <= 1'b0;
+    end else if (regs_enable_q & tr_phase_lock & ~regs_lock_seen_q) begin
+      regs_lock_words_q <= regs_word_count_q;
+      regs_lock_seen_q  <= 1'b1;
+    end
+  end
+
   // STATIC CONFIGURATION
   assign regs_static_wr = regs_wr & class_static;
 
@@ -474,6 +581,7 @@ module ag_regs (
       regs_nco_init_q     <= AG_NCO_INIT_RESET;
       regs_nco_max_q      <= AG_NCO_MAX_RESET;
       regs_prefilter_q    <= AG_PREFILTER_RESET;
+      regs_qual_log2_q    <= AG_QUAL_WINDOW_RESET;
     end else if (regs_static_wr) begin
       if (hit_target) begin
         regs_target_q <= (regs_target_q & ~regs_wmask[AG_TARGET_W-1:0]) |
@@ -510,6 +618,9 @@ module ag_regs (
       if (hit_prefilter & regs_strb_q[0]) begin
         regs_prefilter_q <= regs_wdata_q[0];
       end
+      if (hit_qual_window & regs_strb_q[0]) begin
+        regs_qual_log2_q <= regs_wdata_q[AG_QW_LOG2_W-1:0];
+      end
     end
   end
 
@@ -540,29 +651,94 @@ module ag_regs (
   );
 
   // STICKY BITS, INTERRUPTS AND COUNTERS
+  assign status_count_wr[AG_CC_DROP] = regs_wr & hit_cnt_drop;
+  assign status_count_wr[AG_CC_DEFECT] = regs_wr & hit_cnt_defect;
+  assign status_count_wr[AG_CC_REPAIR] = regs_wr & hit_cnt_repair;
+  assign status_count_wr[AG_CC_SYNC_MISS] = regs_wr & hit_cnt_sync_miss;
+  assign status_count_wr[AG_CC_LOCK_LOSS] = regs_wr & hit_cnt_lock_loss;
+
   ag_regs_status u_status (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .status_sticky_w1c(regs_wr & hit_sticky),
-      .status_int_w1c   (regs_wr & hit_int_status),
-      .status_enable_wr (regs_wr & hit_int_enable),
-      .status_clear_wr  (regs_wr & hit_cnt_clear),
-      .status_wmask     (regs_wmask[AG_NIRQ-1:0]),
-      .status_wbits     (regs_wbits[AG_NIRQ-1:0]),
-      .status_commit    (regs_commit_done),
-      .cond_defect      (cond_defect),
-      .tr_phase_lock    (tr_phase_lock),
-      .tr_clamp_min     (tr_clamp_min),
-      .tr_clamp_max     (tr_clamp_max),
-      .out_drop         (out_drop),
-      .vit_repair       (vit_repair),
-      .status_sticky    (status_sticky),
-      .status_int       (status_int),
-      .status_int_enable(status_int_enable),
-      .status_cnt_drop  (status_cnt_drop),
-      .status_cnt_defect(status_cnt_defect),
-      .status_cnt_repair(status_cnt_repair),
-      .irq              (irq)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_enable         (regs_enable_q),
+      .status_sticky_w1c   (regs_wr & hit_sticky),
+      .status_int_w1c      (regs_wr & hit_int_status),
+      .status_enable_wr    (regs_wr & hit_int_enable),
+      .status_clear_wr     (regs_wr & hit_cnt_clear),
+      .status_count_wr     (status_count_wr),
+      .status_wmask        (regs_wmask),
+      .status_wbits        (regs_wbits),
+      .status_commit       (regs_commit_done),
+      .cond_defect         (cond_defect),
+      .tr_phase_lock       (tr_phase_lock),
+      .tr_clamp_min        (tr_clamp_min),
+      .tr_clamp_max        (tr_clamp_max),
+      .tr_sync_miss        (tr_sync_miss),
+      .out_drop            (out_drop),
+      .vit_repair          (vit_repair),
+      .qual_done           (qual_done),
+      .snap_done           (snap_done),
+      .status_sticky       (status_sticky),
+      .status_int          (status_int),
+      .status_int_enable   (status_int_enable),
+      .status_cnt_drop     (status_cnt_drop),
+      .status_cnt_defect   (status_cnt_defect),
+      .status_cnt_repair   (status_cnt_repair),
+      .status_cnt_sync_miss(status_cnt_sync_miss),
+      .status_cnt_lock_loss(status_cnt_lock_loss),
+      .irq                 (irq)
+  );
+
+  // QUALITY MEASURE
+  ag_regs_qual u_qual (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_run_start(regs_enable_rise),
+      .regs_qual_log2(regs_qual_log2_q),
+      .eq_err_valid  (eq_err_valid),
+      .eq_err_defect (eq_err_defect),
+      .eq_err_sumsq  (eq_err_sumsq),
+      .qual_sum      (qual_sum),
+      .qual_count    (qual_count),
+      .qual_done     (qual_done)
+  );
+
+  // SNAPSHOT
+  assign snap_take = regs_wr & hit_snap_ctrl & regs_strb_q[0] & regs_wdata_q[AG_SNAP_TAKE];
+  assign snap_lock_bits = {cond_defect, tr_phase_lock, tr_freq_lock};
+
+  ag_regs_snap u_snap (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_enable         (regs_enable_q),
+      .regs_word_count     (regs_word_count_q),
+      .snap_take           (snap_take),
+      .snap_abandon        (regs_enable_fall),
+      .cond_valid_s3       (cond_valid_s3),
+      .eq_valid_s4         (eq_valid_s4),
+      .eq_coef_live        (eq_coef_live),
+      .lvl_levels          (lvl_levels),
+      .regs_coef           (regs_coef),
+      .regs_level          (regs_level),
+      .tr_dco_word         (tr_dco_word),
+      .tr_integ            (tr_integ),
+      .snap_lock_bits      (snap_lock_bits),
+      .snap_lock_words     (regs_lock_words_q),
+      .status_cnt_drop     (status_cnt_drop),
+      .status_cnt_defect   (status_cnt_defect),
+      .status_cnt_repair   (status_cnt_repair),
+      .status_cnt_sync_miss(status_cnt_sync_miss),
+      .status_cnt_lock_loss(status_cnt_lock_loss),
+      .qual_sum            (qual_sum),
+      .snap_read_coef      (hit_snap_coef),
+      .snap_read_level     (hit_snap_level),
+      .snap_read_misc      (hit_snap_misc),
+      .snap_read_index     (regs_index),
+      .snap_read           (snap_read),
+      .snap_busy           (snap_busy),
+      .snap_valid          (snap_valid),
+      .snap_seq            (snap_seq),
+      .snap_done           (snap_done)
   );
 
   // READ MUX
@@ -583,6 +759,7 @@ module ag_regs (
     end
     if (hit_commit_word) regs_read = regs_commit_word_q;
     if (hit_word_count) regs_read = regs_word_count_q;
+    if (hit_lock_words) regs_read = regs_lock_words_q;
     if (hit_status) begin
       regs_read[AG_ST_FREQ_LOCK] = tr_freq_lock;
       regs_read[AG_ST_PHASE_LOCK] = tr_phase_lock;
@@ -595,6 +772,15 @@ module ag_regs (
     if (hit_cnt_drop) regs_read = status_cnt_drop;
     if (hit_cnt_defect) regs_read = status_cnt_defect;
     if (hit_cnt_repair) regs_read = status_cnt_repair;
+    if (hit_cnt_sync_miss) regs_read = status_cnt_sync_miss;
+    if (hit_cnt_lock_loss) regs_read = status_cnt_lock_loss;
+    if (hit_qual_sum) regs_read = qual_sum;
+    if (hit_qual_count) regs_read = qual_count;
+    if (hit_snap_status) begin
+      regs_read[AG_SS_BUSY] = snap_busy;
+      regs_read[AG_SS_VALID] = snap_valid;
+      regs_read[AG_SS_SEQ+:AG_SS_SEQ_W] = snap_seq;
+    end
     if (hit_target) regs_read[AG_TARGET_W-1:0] = regs_target_q;
     if (hit_dco_init) regs_read[DCO_W-1:0] = regs_dco_init_q;
     if (hit_dco_min) regs_read[DCO_W-1:0] = regs_dco_min_q;
@@ -606,10 +792,12 @@ module ag_regs (
     if (hit_nco_init) regs_read[NCO_W-1:0] = regs_nco_init_q;
     if (hit_nco_max) regs_read[NCO_W-1:0] = regs_nco_max_q;
     if (hit_prefilter) regs_read[0] = regs_prefilter_q;
+    if (hit_qual_window) regs_read[AG_QW_LOG2_W-1:0] = regs_qual_log2_q;
     if (hit_coef) regs_read[AG_COEF_W-1:0] = bank_shadow_coef[regs_index*AG_COEF_W+:AG_COEF_W];
     if (hit_level) regs_read[AG_LW-1:0] = bank_shadow_level[regs_index*AG_LW+:AG_LW];
     if (hit_loop_gain) regs_read[AG_LOOP_GAIN_W-1:0] = bank_shadow_loop_gain;
     if (hit_adapt) regs_read[AG_ADAPT_W-1:0] = bank_shadow_adapt;
+    if (hit_snap_coef | hit_snap_level | hit_snap_misc) regs_read = snap_read;
   end
 
   // OUTPUTS

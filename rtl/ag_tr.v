@@ -19,7 +19,9 @@ module ag_tr (
     tr_freq_lock,
     tr_phase_lock,
     tr_clamp_min,
-    tr_clamp_max
+    tr_clamp_max,
+    tr_integ,
+    tr_sync_miss
 );
 
   `include "ag_defs.vh"
@@ -70,6 +72,8 @@ module ag_tr (
   output wire tr_phase_lock;
   output wire tr_clamp_min;
   output wire tr_clamp_max;
+  output wire [AG_INTEG_W-1:0] tr_integ;
+  output wire tr_sync_miss;
 
   // SETTINGS
   wire [RUN_W-1:0] tr_cfg_run_hi;
@@ -199,7 +203,8 @@ module ag_tr (
       .tr_event_err_s4    (tr_event_err_s4),
       .tr_freq_lock       (tr_freq_lock),
       .tr_phase_lock      (tr_phase_lock),
-      .tr_phase_settled   (tr_phase_settled)
+      .tr_phase_settled   (tr_phase_settled),
+      .tr_sync_miss       (tr_sync_miss)
   );
 
   // LOOP FILTER AND DCO WORD
@@ -222,7 +227,8 @@ module ag_tr (
       .tr_event_err_s4 (tr_event_err_s4),
       .tr_dco_word     (tr_dco_word),
       .tr_clamp_min    (tr_clamp_min),
-      .tr_clamp_max    (tr_clamp_max)
+      .tr_clamp_max    (tr_clamp_max),
+      .tr_integ        (tr_integ)
   );
 
 endmodule

@@ -18,7 +18,8 @@ module ag_tr_loop (
     tr_event_err_s4,
     tr_dco_word,
     tr_clamp_min,
-    tr_clamp_max
+    tr_clamp_max,
+    tr_integ
 );
 
   `include "ag_defs.vh"
@@ -28,7 +29,7 @@ module ag_tr_loop (
   localparam integer SPAN_W = 12;
   localparam integer ACC_W = 32;  // signed sums, 16 fraction bits below a code
   localparam integer FRAC_BITS = 16;
-  localparam integer INT_W = 30;  // integrator, unsigned
+  localparam integer INT_W = AG_INTEG_W;
   localparam integer CORR_W = 16;  // relative correction, 2^-18 units
   localparam integer RATE_W = 15;  // 10000 + code
   localparam integer CODE_W = ACC_W - FRAC_BITS;
@@ -56,6 +57,7 @@ module ag_tr_loop (
   output reg [AG_DCO_W-1:0] tr_dco_word;
   output reg tr_clamp_min;
   output reg tr_clamp_max;
+  output wire [INT_W-1:0] tr_integ;
 
   localparam [4*AG_GAIN_W-1:0] GAIN_RESET = AG_LOOP_GAIN_RESET[4*AG_GAIN_W-1:0];
 
@@ -222,5 +224,7 @@ module ag_tr_loop (
       tr_clamp_max <= 1'b0;
     end
   end
+
+  assign tr_integ = tr_intg_q;
 
 endmodule

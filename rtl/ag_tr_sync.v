@@ -20,7 +20,8 @@ module ag_tr_sync (
     tr_event_err_s4,
     tr_freq_lock,
     tr_phase_lock,
-    tr_phase_settled
+    tr_phase_settled,
+    tr_sync_miss
 );
 
   localparam integer TOTAL_W = 10;
@@ -61,6 +62,7 @@ module ag_tr_sync (
   output reg tr_freq_lock;
   output reg tr_phase_lock;
   output wire tr_phase_settled;
+  output reg tr_sync_miss;
 
   // SETTINGS
   wire [COUNT_W-1:0] tr_total_tol;
@@ -236,6 +238,15 @@ module ag_tr_sync (
       tr_phase_lock <= tr_plock_next;
       tr_event_s4 <= tr_event;
       tr_event_err_s4 <= tr_span[SPAN_W-1:0];
+    end
+  end
+
+  // FLYWHEEL MISS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_sync_miss <= 1'b0;
+    end else begin
+      tr_sync_miss <= regs_enable && tr_valid_s3 && tr_expire && tr_freq_lock;
     end
   end
 

@@ -10,6 +10,7 @@
 #define AG_COMMIT_STATUS_OFFSET 0x018u
 #define AG_COMMIT_WORD_OFFSET   0x01Cu
 #define AG_WORD_COUNT_OFFSET    0x020u
+#define AG_LOCK_WORDS_OFFSET    0x024u
 #define AG_STATUS_OFFSET        0x030u
 #define AG_STICKY_OFFSET        0x034u
 #define AG_INT_STATUS_OFFSET    0x040u
@@ -18,6 +19,12 @@
 #define AG_CNT_DEFECT_OFFSET    0x054u
 #define AG_CNT_REPAIR_OFFSET    0x058u
 #define AG_CNT_CLEAR_OFFSET     0x05Cu
+#define AG_CNT_SYNC_MISS_OFFSET 0x060u
+#define AG_CNT_LOCK_LOSS_OFFSET 0x064u
+#define AG_QUAL_SUM_OFFSET      0x070u
+#define AG_QUAL_COUNT_OFFSET    0x074u
+#define AG_SNAP_CTRL_OFFSET     0x080u
+#define AG_SNAP_STATUS_OFFSET   0x084u
 #define AG_TARGET_OFFSET        0x100u
 #define AG_DCO_INIT_OFFSET      0x104u
 #define AG_DCO_MIN_OFFSET       0x108u
@@ -29,10 +36,24 @@
 #define AG_NCO_INIT_OFFSET      0x120u
 #define AG_NCO_MAX_OFFSET       0x124u
 #define AG_PREFILTER_OFFSET     0x128u
+#define AG_QUAL_WINDOW_OFFSET   0x12Cu
 #define AG_COEF_OFFSET(i)       (0x200u + 4u * (unsigned)(i))
 #define AG_LEVEL_OFFSET(i)      (0x240u + 4u * (unsigned)(i))
 #define AG_LOOP_GAIN_OFFSET     0x280u
 #define AG_ADAPT_OFFSET         0x284u
+#define AG_SNAP_COEF_OFFSET(i)  (0x300u + 4u * (unsigned)(i))
+#define AG_SNAP_LEVEL_OFFSET(i) (0x340u + 4u * (unsigned)(i))
+#define AG_SNAP_WORD_OFFSET          0x380u
+#define AG_SNAP_DCO_OFFSET           0x384u
+#define AG_SNAP_INTEG_OFFSET         0x388u
+#define AG_SNAP_LOCK_OFFSET          0x38Cu
+#define AG_SNAP_LOCK_WORDS_OFFSET    0x390u
+#define AG_SNAP_CNT_DROP_OFFSET      0x394u
+#define AG_SNAP_CNT_DEFECT_OFFSET    0x398u
+#define AG_SNAP_CNT_REPAIR_OFFSET    0x39Cu
+#define AG_SNAP_CNT_SYNC_MISS_OFFSET 0x3A0u
+#define AG_SNAP_CNT_LOCK_LOSS_OFFSET 0x3A4u
+#define AG_SNAP_QUAL_SUM_OFFSET      0x3A8u
 
 #define AG_NUM_COEF  11u
 #define AG_NUM_LEVEL 16u
@@ -87,8 +108,8 @@
 #define AG_STICKY_DCO_MAX_MASK  0x00000002u
 
 /* INT_STATUS (write one to clear) AND INT_ENABLE */
-#define AG_INT_LOCK_SHIFT         0u
-#define AG_INT_LOCK_MASK          0x00000001u
+#define AG_INT_LOCK_GAIN_SHIFT    0u
+#define AG_INT_LOCK_GAIN_MASK     0x00000001u
 #define AG_INT_DEFECT_START_SHIFT 1u
 #define AG_INT_DEFECT_START_MASK  0x00000002u
 #define AG_INT_DEFECT_END_SHIFT   2u
@@ -97,7 +118,15 @@
 #define AG_INT_DROP_MASK          0x00000008u
 #define AG_INT_COMMIT_SHIFT       4u
 #define AG_INT_COMMIT_MASK        0x00000010u
-#define AG_INT_ALL_MASK           0x0000001Fu
+#define AG_INT_LOCK_LOSS_SHIFT    5u
+#define AG_INT_LOCK_LOSS_MASK     0x00000020u
+#define AG_INT_CNT_SAT_SHIFT      6u
+#define AG_INT_CNT_SAT_MASK       0x00000040u
+#define AG_INT_QUAL_SHIFT         7u
+#define AG_INT_QUAL_MASK          0x00000080u
+#define AG_INT_SNAP_SHIFT         8u
+#define AG_INT_SNAP_MASK          0x00000100u
+#define AG_INT_ALL_MASK           0x000001FFu
 
 /* CNT_CLEAR */
 #define AG_CNT_CLEAR_DROP_SHIFT   0u
@@ -106,6 +135,36 @@
 #define AG_CNT_CLEAR_DEFECT_MASK  0x00000002u
 #define AG_CNT_CLEAR_REPAIR_SHIFT 2u
 #define AG_CNT_CLEAR_REPAIR_MASK  0x00000004u
+#define AG_CNT_CLEAR_SYNC_MISS_SHIFT 3u
+#define AG_CNT_CLEAR_SYNC_MISS_MASK  0x00000008u
+#define AG_CNT_CLEAR_LOCK_LOSS_SHIFT 4u
+#define AG_CNT_CLEAR_LOCK_LOSS_MASK  0x00000010u
+
+/* Counters, 32 bits, saturating */
+#define AG_CNT_MAX 0xFFFFFFFFu
+
+/* SNAP_CTRL AND SNAP_STATUS */
+#define AG_SNAP_CTRL_TAKE_SHIFT    0u
+#define AG_SNAP_CTRL_TAKE_MASK     0x00000001u
+#define AG_SNAP_STATUS_BUSY_SHIFT  0u
+#define AG_SNAP_STATUS_BUSY_MASK   0x00000001u
+#define AG_SNAP_STATUS_VALID_SHIFT 1u
+#define AG_SNAP_STATUS_VALID_MASK  0x00000002u
+#define AG_SNAP_STATUS_SEQ_SHIFT   8u
+#define AG_SNAP_STATUS_SEQ_MASK    0x0000FF00u
+
+/* SNAPSHOT COPY */
+#define AG_SNAP_COEF_MASK      0x000003FFu
+#define AG_SNAP_LEVEL_MASK     0x000000FFu
+#define AG_SNAP_DCO_WORD_MASK  0x00003FFFu /* variant S */
+#define AG_SNAP_DCO_NCO_MASK   0x0000FFFFu /* variant A */
+#define AG_SNAP_INTEG_MASK     0x3FFFFFFFu /* 16 fraction bits below a DCO code */
+#define AG_SNAP_LOCK_FREQ_LOCK_SHIFT  0u
+#define AG_SNAP_LOCK_FREQ_LOCK_MASK   0x00000001u
+#define AG_SNAP_LOCK_PHASE_LOCK_SHIFT 1u
+#define AG_SNAP_LOCK_PHASE_LOCK_MASK  0x00000002u
+#define AG_SNAP_LOCK_DEFECT_SHIFT     2u
+#define AG_SNAP_LOCK_DEFECT_MASK      0x00000004u
 
 /* TARGET, unsigned 4-bit taps a to e */
 #define AG_TARGET_TAP_SHIFT(i) (4u * (unsigned)(i))
@@ -158,6 +217,10 @@
 #define AG_PREFILTER_ENABLE_SHIFT 0u
 #define AG_PREFILTER_ENABLE_MASK  0x00000001u
 
+/* QUAL_WINDOW, the window is 2^LOG2 words */
+#define AG_QUAL_WINDOW_LOG2_SHIFT 0u
+#define AG_QUAL_WINDOW_LOG2_MASK  0x0000001Fu
+
 /* COEF, signed with 7 fraction bits */
 #define AG_COEF_SHIFT     0u
 #define AG_COEF_MASK      0x000003FFu
@@ -206,6 +269,31 @@
 #define AG_COEF_RESET(i)      ((unsigned)(i) == 5u ? 0x00000080u : 0x00000000u)
 #define AG_LOOP_GAIN_RESET    0x00CA8743u
 #define AG_ADAPT_RESET        0x00000362u
+#define AG_QUAL_WINDOW_RESET  12u /* 4,096 words */
+
+/* Status, counter and snapshot registers reset to zero */
+#define AG_LOCK_WORDS_RESET          0x00000000u
+#define AG_CNT_DROP_RESET            0x00000000u
+#define AG_CNT_DEFECT_RESET          0x00000000u
+#define AG_CNT_REPAIR_RESET          0x00000000u
+#define AG_CNT_SYNC_MISS_RESET       0x00000000u
+#define AG_CNT_LOCK_LOSS_RESET       0x00000000u
+#define AG_QUAL_SUM_RESET            0x00000000u
+#define AG_QUAL_COUNT_RESET          0x00000000u
+#define AG_SNAP_STATUS_RESET         0x00000000u
+#define AG_SNAP_COEF_RESET           0x00000000u
+#define AG_SNAP_LEVEL_RESET          0x00000000u
+#define AG_SNAP_WORD_RESET           0x00000000u
+#define AG_SNAP_DCO_RESET            0x00000000u
+#define AG_SNAP_INTEG_RESET          0x00000000u
+#define AG_SNAP_LOCK_RESET           0x00000000u
+#define AG_SNAP_LOCK_WORDS_RESET     0x00000000u
+#define AG_SNAP_CNT_DROP_RESET       0x00000000u
+#define AG_SNAP_CNT_DEFECT_RESET     0x00000000u
+#define AG_SNAP_CNT_REPAIR_RESET     0x00000000u
+#define AG_SNAP_CNT_SYNC_MISS_RESET  0x00000000u
+#define AG_SNAP_CNT_LOCK_LOSS_RESET  0x00000000u
+#define AG_SNAP_QUAL_SUM_RESET       0x00000000u
 
 /* Initial levels, the ideal levels of PR(1,2,2,2,1) as register values */
 #define AG_LEVEL0_RESET  0x000000C0u /* -64 */

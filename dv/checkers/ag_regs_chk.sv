@@ -41,45 +41,90 @@ module ag_regs_chk (
     input logic [  9:0] regs_adapt,
     input logic [  3:0] regs_commit_mask,
     input logic [  1:0] status_sticky,
-    input logic [  4:0] status_int,
-    input logic [  4:0] status_int_enable,
+    input logic [  8:0] status_int,
+    input logic [  8:0] status_int_enable,
     input logic [ 31:0] status_cnt_drop,
+    input logic [ 31:0] status_cnt_defect,
     input logic [ 31:0] status_cnt_repair,
-    input logic         irq
+    input logic [ 31:0] status_cnt_sync_miss,
+    input logic [ 31:0] status_cnt_lock_loss,
+    input logic [  4:0] status_count_wr,
+    input logic [  4:0] status_count_clear,
+    input logic [  4:0] status_count_event,
+    input logic         irq,
+    input logic         regs_enable_rise,
+    input logic         regs_enable_fall,
+    input logic [ 31:0] regs_lock_words,
+    input logic         qual_done,
+    input logic [ 31:0] qual_sum,
+    input logic [ 31:0] qual_count,
+    input logic         snap_take,
+    input logic         snap_busy,
+    input logic         snap_valid,
+    input logic [  7:0] snap_seq,
+    input logic         snap_done,
+    input logic         snap_replace_run,
+    input logic [540:0] snap_copy,
+    input logic [540:0] snap_source
 );
 
-  localparam int IRQ_LOCK = 0;
+  localparam int IRQ_LOCK_GAIN = 0;
   localparam int IRQ_DEFECT_START = 1;
   localparam int IRQ_DEFECT_END = 2;
   localparam int IRQ_DROP = 3;
   localparam int IRQ_COMMIT = 4;
+  localparam int IRQ_LOCK_LOSS = 5;
+  localparam int IRQ_CNT_SAT = 6;
+  localparam int IRQ_QUAL = 7;
+  localparam int IRQ_SNAP = 8;
+  localparam int NCNT = 5;
+  localparam int CNT_DROP = 0;
+  localparam int CNT_REPAIR = 2;
 
+  // The state before the first reset is random, so checking starts after it.
+  bit           reset_seen = 1'b0;
+  logic         active;
   logic [271:0] committed;
+  logic [159:0] status_cnt;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign active = rst_n && reset_seen;
   assign committed = {regs_coef, regs_level, regs_loop_gain, regs_adapt};
+  assign status_cnt = {
+    status_cnt_lock_loss,
+    status_cnt_sync_miss,
+    status_cnt_repair,
+    status_cnt_defect,
+    status_cnt_drop
+  };
 
   // FOUR-PHASE ACKNOWLEDGE
   ap_ack_rises_after_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(regs_ack) |-> $past(regs_go));
+  assert property (@(posedge clk) disable iff (!active) $rose(regs_ack) |-> $past(regs_go));
 
   ap_ack_only_while_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_ack && $past(
+  assert property (@(posedge clk) disable iff (!active) regs_ack && $past(
       regs_ack
   ) |-> $past(
       regs_req_s
   ));
 
   ap_ack_held_while_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_ack && regs_req_s |=> regs_ack);
+  assert property (@(posedge clk) disable iff (!active) regs_ack && regs_req_s |=> regs_ack);
 
   ap_answer_once :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_respond |-> !regs_ack && !regs_busy);
+  assert property (@(posedge clk) disable iff (!active) regs_respond |-> !regs_ack && !regs_busy);
 
   ap_answer_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_respond |-> regs_req_s);
+  assert property (@(posedge clk) disable iff (!active) regs_respond |-> regs_req_s);
 
   ap_response_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_ack && $past(
+  assert property (@(posedge clk) disable iff (!active) regs_ack && $past(
       regs_ack
   ) |-> $stable(
       {regs_rdata, regs_err}
@@ -87,7 +132,7 @@ module ag_regs_chk (
 
   // The synchronizer resets to one, so its output is a request only once settled.
   ap_request_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_settled && $past(
+  assert property (@(posedge clk) disable iff (!active) regs_settled && $past(
       regs_settled
   ) && regs_req_s && $past(
       regs_req_s
@@ -96,66 +141,66 @@ module ag_regs_chk (
   ));
 
   ap_perform_needs_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_access |-> regs_core_ready);
+  assert property (@(posedge clk) disable iff (!active) regs_access |-> regs_core_ready);
 
   ap_stale_request_fails :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!active)
       regs_go && regs_stale |=> regs_err && regs_rdata == 32'd0);
 
   ap_stale_before_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_respond |=> regs_stale == $past(
+  assert property (@(posedge clk) disable iff (!active) regs_respond |=> regs_stale == $past(
       !regs_core_ready
   ));
 
   ap_ready_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_core_ready |=> regs_core_ready);
+  assert property (@(posedge clk) disable iff (!active) regs_core_ready |=> regs_core_ready);
 
   ap_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!active)
       regs_ack && regs_err |-> regs_rdata == 32'd0);
 
   // REGISTER CLASSES
   ap_no_static_write_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_static_wr |-> !regs_enable);
+  assert property (@(posedge clk) disable iff (!active) regs_static_wr |-> !regs_enable);
 
   ap_no_shadow_write_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_wr |-> !regs_pending);
+  assert property (@(posedge clk) disable iff (!active) bank_wr |-> !regs_pending);
 
   ap_no_commit_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_commit_wr |-> !regs_pending);
+  assert property (@(posedge clk) disable iff (!active) regs_commit_wr |-> !regs_pending);
 
   ap_write_needs_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!active)
       regs_static_wr || bank_wr || regs_commit_wr |-> regs_access && !regs_error);
 
   // COMMIT
   ap_pending_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_pending |-> regs_enable);
+  assert property (@(posedge clk) disable iff (!active) regs_pending |-> regs_enable);
 
   ap_marker_needs_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_marker_req |-> regs_pending);
+  assert property (@(posedge clk) disable iff (!active) regs_marker_req |-> regs_pending);
 
   ap_pending_from_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!active) $rose(
       regs_pending
   ) |-> $past(
       regs_commit_wr && regs_enable
   ));
 
   ap_pending_ends_with_interrupt :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!active) $fell(
       regs_pending
   ) |-> status_int[IRQ_COMMIT]);
 
   ap_pending_ends_on_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!active) $fell(
       regs_pending
   ) |-> $past(
       out_marker_done
   ) || !regs_enable);
 
   ap_committed_stable_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_pending && $past(
+  assert property (@(posedge clk) disable iff (!active) regs_pending && $past(
       regs_pending
   ) |-> $stable(
       committed
@@ -164,34 +209,36 @@ module ag_regs_chk (
   ));
 
   ap_committed_changes_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+  assert property (@(posedge clk) disable iff (!active) !$stable(
       committed
   ) |-> $past(
       regs_commit_wr
   ));
 
   ap_disabled_commit_never_pends :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!active)
       regs_commit_wr && !regs_enable |=> !regs_pending && status_int[IRQ_COMMIT]);
 
   ap_marker_take_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) cond_marker_take |-> regs_marker_req);
+  assert property (@(posedge clk) disable iff (!active) cond_marker_take |-> regs_marker_req);
 
   ap_marker_done_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!active)
       out_marker_done |-> regs_pending && !regs_marker_req);
 
   ap_commit_word_latched :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!active)
       cond_marker_take |=> regs_commit_word == $past(
       regs_word_count
   ));
 
   ap_word_count_cleared_at_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(regs_enable) |-> regs_word_count == 0);
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      regs_enable
+  ) |-> regs_word_count == 0);
 
   ap_word_count_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!active) $past(
       regs_enable
   ) && regs_enable |-> regs_word_count == $past(
       regs_word_count + 32'(cond_take)
@@ -199,72 +246,234 @@ module ag_regs_chk (
 
   // EVENTS AND INTERRUPTS
   ap_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(status_int & status_int_enable));
+  assert property (@(posedge clk) disable iff (!active) irq == |(status_int & status_int_enable));
 
   ap_drop_sets_interrupt :
-  assert property (@(posedge clk) disable iff (!rst_n) out_drop |=> status_int[IRQ_DROP]);
+  assert property (@(posedge clk) disable iff (!active) out_drop |=> status_int[IRQ_DROP]);
 
   ap_defect_start_sets_interrupt :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!active) $rose(
       cond_defect
   ) |=> status_int[IRQ_DEFECT_START]);
 
   ap_defect_end_sets_interrupt :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!active) $fell(
       cond_defect
   ) |=> status_int[IRQ_DEFECT_END]);
 
-  ap_lock_change_sets_interrupt :
-  assert property (@(posedge clk) disable iff (!rst_n) tr_phase_lock != $past(
+  ap_lock_gain_sets_interrupt :
+  assert property (@(posedge clk) disable iff (!active) $rose(
       tr_phase_lock
-  ) |=> status_int[IRQ_LOCK]);
+  ) |=> status_int[IRQ_LOCK_GAIN]);
+
+  ap_lock_loss_sets_interrupt :
+  assert property (@(posedge clk) disable iff (!active) $fell(
+      tr_phase_lock
+  ) && regs_enable |=> status_int[IRQ_LOCK_LOSS]);
+
+  ap_lock_loss_needs_enable :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      status_int[IRQ_LOCK_LOSS]
+  ) |-> $past(
+      regs_enable && !tr_phase_lock
+  ) && $past(
+      tr_phase_lock, 2
+  ));
 
   ap_interrupt_rises_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!active) $rose(
       status_int[IRQ_DROP]
   ) |-> $past(
       out_drop
   ));
 
   ap_clamp_min_sets_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) tr_clamp_min |=> status_sticky[0]);
+  assert property (@(posedge clk) disable iff (!active) tr_clamp_min |=> status_sticky[0]);
 
   ap_clamp_max_sets_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) tr_clamp_max |=> status_sticky[1]);
-
-  ap_drop_count_saturates :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      &status_cnt_drop |=> &status_cnt_drop || status_cnt_drop <= 32'd1);
-
-  ap_drop_count_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) status_cnt_drop != $past(
-      status_cnt_drop
-  ) |-> status_cnt_drop == $past(
-      status_cnt_drop + 32'd1
-  ) || status_cnt_drop <= 32'd1);
-
-  ap_repair_count_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) status_cnt_repair != $past(
-      status_cnt_repair
-  ) |-> status_cnt_repair == $past(
-      status_cnt_repair + 32'd1
-  ) || status_cnt_repair <= 32'd1);
+  assert property (@(posedge clk) disable iff (!active) tr_clamp_max |=> status_sticky[1]);
 
   ap_repair_count_needs_event :
-  assert property (@(posedge clk) disable iff (!rst_n) status_cnt_repair > $past(
+  assert property (@(posedge clk) disable iff (!active) status_cnt_repair > $past(
       status_cnt_repair
+  ) && !$past(
+      status_count_wr[CNT_REPAIR]
   ) |-> $past(
       vit_repair
   ));
 
+  ap_drop_count_needs_event :
+  assert property (@(posedge clk) disable iff (!active) status_cnt_drop > $past(
+      status_cnt_drop
+  ) && !$past(
+      status_count_wr[CNT_DROP]
+  ) |-> $past(
+      out_drop
+  ));
+
+  // COUNTERS
+  // The history is kept in flops because $past inside a generate loop does
+  // not keep one history per iteration in Verilator 5.052.
+  for (genvar i = 0; i < NCNT; i++) begin : g_count
+    logic [31:0] count;
+    logic [31:0] count_q;
+    logic        loaded_q;
+    logic        cleared_q;
+    logic        event_q;
+
+    assign count = status_cnt[i*32+:32];
+
+    always_ff @(posedge clk) begin
+      count_q   <= count;
+      loaded_q  <= status_count_wr[i] || status_count_clear[i];
+      cleared_q <= status_count_clear[i] && !status_count_wr[i];
+      event_q   <= status_count_event[i];
+    end
+
+    // Without a write or clear a counter only steps up by one and never wraps.
+    ap_count_steps :
+    assert property (@(posedge clk) disable iff (!active) !loaded_q && count != count_q |->
+        event_q && count_q != '1 && count == count_q + 32'd1);
+
+    ap_count_holds_at_max :
+    assert property (@(posedge clk) disable iff (!active) !loaded_q && &count_q |-> &count);
+
+    ap_count_clear_takes_event :
+    assert property (@(posedge clk) disable iff (!active) cleared_q |-> count == 32'(event_q));
+
+    ap_count_saturation_interrupt :
+    assert property (@(posedge clk) disable iff (!active)
+        !loaded_q && &count && !(&count_q) |-> status_int[IRQ_CNT_SAT]);
+  end
+
+  ap_cnt_sat_only_at_max :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      status_int[IRQ_CNT_SAT]
+  ) |-> |{&status_cnt[0+:32], &status_cnt[32+:32], &status_cnt[64+:32], &status_cnt[96+:32],
+          &status_cnt[128+:32]});
+
+  // LOCK WORDS
+  ap_lock_words_cleared_at_enable :
+  assert property (@(posedge clk) disable iff (!active)
+      regs_enable_rise |=> regs_lock_words == 32'd0);
+
+  ap_lock_words_at_lock :
+  assert property (@(posedge clk) disable iff (!active) regs_lock_words != $past(
+      regs_lock_words
+  ) |-> $past(
+      regs_enable_rise
+  ) || ($past(
+      regs_enable && tr_phase_lock
+  ) && regs_lock_words == $past(
+      regs_word_count
+  )));
+
+  // QUALITY MEASURE
+  ap_qual_count_steps_with_interrupt :
+  assert property (@(posedge clk) disable iff (!active)
+      qual_done |=> status_int[IRQ_QUAL] && qual_count == $past(
+      qual_count + 32'd1
+  ));
+
+  ap_qual_count_changes_on_window :
+  assert property (@(posedge clk) disable iff (!active) qual_count != $past(
+      qual_count
+  ) |-> $past(
+      qual_done || regs_enable_rise
+  ));
+
+  ap_qual_sum_changes_on_window :
+  assert property (@(posedge clk) disable iff (!active) qual_sum != $past(
+      qual_sum
+  ) |-> $past(
+      qual_done
+  ));
+
+  ap_qual_interrupt_on_window :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      status_int[IRQ_QUAL]
+  ) |-> $past(
+      qual_done
+  ));
+
+  // SNAPSHOT
+  ap_snap_busy_needs_enable :
+  assert property (@(posedge clk) disable iff (!active) snap_busy |-> regs_enable);
+
+  ap_snap_take_not_busy :
+  assert property (@(posedge clk) disable iff (!active) snap_take |-> !snap_busy);
+
+  ap_snap_take_sets_busy :
+  assert property (@(posedge clk) disable iff (!active) snap_take && regs_enable |=> snap_busy);
+
+  ap_snap_take_disabled_at_once :
+  assert property (@(posedge clk) disable iff (!active) snap_take && !regs_enable |-> snap_done);
+
+  ap_snap_copy_only_at_replace :
+  assert property (@(posedge clk) disable iff (!active) snap_copy != $past(
+      snap_copy
+  ) |-> $past(
+      snap_done
+  ));
+
+  ap_snap_copy_whole :
+  assert property (@(posedge clk) disable iff (!active) $past(
+      snap_replace_run
+  ) |-> snap_copy == $past(
+      snap_source
+  ));
+
+  ap_snap_replace_clears_busy :
+  assert property (@(posedge clk) disable iff (!active)
+      snap_replace_run |-> snap_busy ##1 !snap_busy);
+
+  ap_snap_seq_steps :
+  assert property (@(posedge clk) disable iff (!active)
+      snap_done |=> snap_valid && snap_seq == $past(
+      snap_seq + 8'd1
+  ) && status_int[IRQ_SNAP]);
+
+  ap_snap_seq_only_on_snap :
+  assert property (@(posedge clk) disable iff (!active) snap_seq != $past(
+      snap_seq
+  ) |-> $past(
+      snap_done
+  ));
+
+  ap_snap_interrupt_on_snap :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      status_int[IRQ_SNAP]
+  ) |-> $past(
+      snap_done
+  ));
+
+  ap_snap_valid_stays :
+  assert property (@(posedge clk) disable iff (!active) snap_valid |=> snap_valid);
+
+  ap_snap_abandon :
+  assert property (@(posedge clk) disable iff (!active)
+      snap_busy && regs_enable_fall |-> !snap_done ##1 !snap_busy);
+
   // COVER
   cp_commit_enabled :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(regs_pending) && regs_enable);
+  cover property (@(posedge clk) disable iff (!active) $fell(regs_pending) && regs_enable);
 
   cp_commit_disable_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(regs_pending) && !regs_enable);
+  cover property (@(posedge clk) disable iff (!active) $fell(regs_pending) && !regs_enable);
 
   cp_stale_request :
-  cover property (@(posedge clk) disable iff (!rst_n) regs_go && regs_stale);
+  cover property (@(posedge clk) disable iff (!active) regs_go && regs_stale);
+
+  cp_snap_in_run :
+  cover property (@(posedge clk) disable iff (!active) snap_replace_run);
+
+  cp_snap_abandoned :
+  cover property (@(posedge clk) disable iff (!active) snap_busy && regs_enable_fall);
+
+  cp_qual_window :
+  cover property (@(posedge clk) disable iff (!active) qual_done);
+
+  cp_lock_loss :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[IRQ_LOCK_LOSS]));
 
 endmodule

@@ -18,5 +18,6 @@ bind ag_tr ag_tr_chk #(
     .tr_valid_s3  (tr_valid_s3),
     .tr_valid_s4  (u_loop.tr_valid_s4),
     .tr_defect_s4 (u_loop.tr_defect_s4),
-    .tr_intg_q    (u_loop.tr_intg_q)
+    .tr_intg_q    (u_loop.tr_intg_q),
+    .tr_sync_miss (tr_sync_miss)
 );

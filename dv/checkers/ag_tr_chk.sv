@@ -18,7 +18,8 @@ module ag_tr_chk #(
     input logic tr_valid_s3,
     input logic tr_valid_s4,
     input logic tr_defect_s4,
-    input logic [INT_W-1:0] tr_intg_q
+    input logic [INT_W-1:0] tr_intg_q,
+    input logic tr_sync_miss
 );
 
   // The state before the first reset is random, so checking starts after it.
@@ -139,7 +140,19 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active)
       disabled_q |-> !tr_freq_lock && !tr_phase_lock && !tr_clamp_min && !tr_clamp_max);
 
+  // FLYWHEEL MISS
+  ap_sync_miss_on_word :
+  assert property (@(posedge clk) disable iff (!active) tr_sync_miss |-> word_q && $past(
+      tr_freq_lock
+  ));
+
+  ap_sync_miss_single :
+  assert property (@(posedge clk) disable iff (!active) tr_sync_miss |=> !tr_sync_miss);
+
   // COVER
+  cp_sync_miss :
+  cover property (@(posedge clk) disable iff (!active) tr_sync_miss);
+
   cp_freq_lock :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_freq_lock));
 

@@ -86,6 +86,10 @@ localparam integer AG_SNAP_TAKE = 0;
 localparam integer AG_SS_BUSY = 0;
 localparam integer AG_SS_VALID = 1;
 localparam integer AG_SS_SEQ = 8;  // [15:8], completed snapshots modulo 256
+localparam integer AG_SS_SEQ_W = 8;
+
+// QUAL_WINDOW FIELDS
+localparam integer AG_QW_LOG2_W = 5;  // [4:0], the window is 2^LOG2 words
 
 // INTERRUPT SOURCES
 localparam integer AG_IRQ_LOCK_GAIN = 0;
@@ -106,6 +110,7 @@ localparam integer AG_CC_REPAIR = 2;
 localparam integer AG_CC_SYNC_MISS = 3;
 localparam integer AG_CC_LOCK_LOSS = 4;
 localparam integer AG_NCNT = 5;
+localparam integer AG_CNT_W = 32;  // every counter, saturating
 
 // RESET VALUES
 localparam [19:0] AG_TARGET_RESET = 20'h1_2221;  // PR(1,2,2,2,1), tap a in [3:0]
