@@ -45,6 +45,19 @@ Between units a word travels as one bundle of a valid bit, four samples
 Every unit advances its state only on valid words. Nothing before
 ``ag_out`` can stall.
 
+Decision bundle
+---------------
+
+The guarded output of ``ag_vit`` (``vit_valid``, ``vit_bits``,
+``vit_defect``) also feeds both adaptive loops. The bundle of word *m*
+leaves ``ag_vit`` 18 cycles after the word left ``ag_eq`` in variant S, and
+earlier in words when the valid stream has gaps. ``ag_eq`` and ``ag_lvl``
+each keep the bundles in a small FIFO and read bundle *m* when a fixed
+later word passes a fixed stage, so the decisions meet the samples of the
+same word number in both variants. ``ag_lvl`` takes the valid and marker
+of the conditioned word as well, to know four cycles ahead which word
+reaches it next. The adaptation notes give the stages and delays.
+
 Internal interfaces
 -------------------
 
@@ -82,7 +95,7 @@ number of registers between the unit's input and the signal.
    * - ``cond_valid_s3``, ``cond_word_s3``, ``cond_defect_s3``, ``cond_marker_s3``
      - 1, 32, 1, 1
      - ``ag_cond``
-     - ``ag_tr``, ``ag_eq``
+     - ``ag_tr``, ``ag_eq``, ``ag_lvl`` (valid and marker)
      - conditioned word, four signed 8-bit samples
    * - ``cond_defect``
      - 1
@@ -104,10 +117,22 @@ number of registers between the unit's input and the signal.
      - ``ag_lvl``
      - ``ag_eq``
      - the 16 ideal levels of the programmed target
+   * - ``eq_coef_live``
+     - 110
+     - ``ag_eq``
+     - ``ag_regs``
+     - live coefficients of the word on ``cond_word_s3``, tap 0 in the low
+       bits
+   * - ``eq_err_valid``, ``eq_err_defect``, ``eq_err_sumsq``
+     - 1, 1, 18
+     - ``ag_eq``
+     - ``ag_regs``
+     - one pulse per paired word, its defect flag and the sum of its four
+       squared errors against the ideal levels
    * - ``vit_valid``, ``vit_bits``, ``vit_defect``, ``vit_marker``
      - 1, 4, 1, 1
      - ``ag_vit``
-     - ``ag_out``
+     - ``ag_out``, and without the marker ``ag_eq`` and ``ag_lvl``
      - guarded NRZ decisions, bit 0 earliest
    * - ``vit_repair``
      - 1

@@ -164,5 +164,69 @@ of ``ag_eq`` and ``ag_vit``, the path metrics and survivors of ``ag_vit``
 (cleared synchronously while the block is disabled), the access copy and
 registered decode of ``ag_regs`` and the request fields of the bridge.
 
+The adaptation adds these groups without reset. Each is read only under a
+control flop that is reset and that the disabled state clears.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Qualified by
+     - Why the value is never used before it is written
+   * - Bundle FIFO storage of ``ag_eq`` and ``ag_lvl`` (``fifo_data_q``, 80
+       bits each)
+     - ``fifo_count_q``
+     - An entry is read only after a push has written it.
+   * - Conditioned delay line (``eq_xline_q``, 29 words)
+     - ``eq_run_words_q``
+     - An entry not yet written in the current run is read as zero, which
+       gives the zero samples before the run.
+   * - Equalized delay lines (``eq_yline_q``, 25 words, ``lvl_yline_q``,
+       22 words)
+     - ``eq_run_words_q``, ``lvl_run_words_q``
+     - A word is read only when its bundle is paired, after the word has
+       been written.
+   * - Error and gradient stages of ``ag_eq_grad`` (``eq_err_e1``,
+       ``eq_qerr_e1``, ``eq_defect_e1``, ``eq_grad_q``,
+       ``eq_grad_defect_q``, ``eq_sumsq_q``)
+     - ``eq_paired_e1``, ``eq_err_valid_q``, ``eq_load_words_q``
+     - The quality outputs count only with ``eq_err_valid``, and a gradient
+       reaches the accumulators only once 28 words of the run have passed
+       since the last load.
+   * - Scaled updates of ``ag_eq_lms`` (``eq_grad_hold_q``,
+       ``eq_update_live_q``, ``eq_update_commit_q``)
+     - ``eq_load_words_q``
+     - Same as the gradient.
+   * - Stages 1 to 3 of ``ag_lvl_adapt`` (``lvl_*_s2``, ``lvl_*_s3``)
+     - ``lvl_valid_q``, ``lvl_load_words_q``
+     - A level changes only for a valid word 22 words after the last load.
+   * - Stage 1 of the filter (``eq_window_s1``, ``eq_coef_s1``)
+     - ``eq_valid_q``
+     - Written every cycle, as the later filter stages.
+
+The snapshot in ``ag_regs_snap`` adds two groups without reset, each
+qualified by a control flop that is reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Qualifying flop
+     - Why the value is never seen before it is loaded
+   * - Staging copy (``stage_*_q``, 541 bits)
+     - ``snap_staged_q``
+     - Every field loads with the first part of word *n*, which sets the
+       flag, and the copy is replaced from the staging copy only while the
+       flag is set.
+   * - Readable copy (``copy_*_q``, 541 bits)
+     - ``snap_valid_q`` (SNAP_STATUS.VALID)
+     - The readback is forced to zero while VALID is low, which gives the
+       reset value of zero, and every field loads at the edge that sets
+       VALID.
+
+Leaving the reset off these 1,082 flops keeps the reset tree and the
+flop area down. The word number in the staging copy is compared only
+while ``snap_staged_q`` is set.
+
 Placement, routing and the fast corner are not part of ``make synth`` and
 were not run here.

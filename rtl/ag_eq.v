@@ -8,15 +8,23 @@ module ag_eq (
     cond_defect_s3,
     cond_marker_s3,
     regs_coef,
+    regs_adapt,
     regs_commit_mask,
+    lvl_ideal,
+    vit_valid,
+    vit_bits,
+    vit_defect,
     eq_valid_s4,
     eq_word_s4,
     eq_defect_s4,
-    eq_marker_s4
+    eq_marker_s4,
+    eq_coef_live,
+    eq_err_valid,
+    eq_err_defect,
+    eq_err_sumsq
 );
 
   `include "ag_defs.vh"
-  `include "ag_regmap.vh"
 
   input wire clk;
   input wire rst_n;
@@ -26,11 +34,20 @@ module ag_eq (
   input wire cond_defect_s3;
   input wire cond_marker_s3;
   input wire [AG_COEF_BUS_W-1:0] regs_coef;
+  input wire [AG_ADAPT_W-1:0] regs_adapt;
   input wire [AG_NGRP-1:0] regs_commit_mask;
+  input wire [AG_LVL_BUS_W-1:0] lvl_ideal;
+  input wire vit_valid;
+  input wire [AG_NLANE-1:0] vit_bits;
+  input wire vit_defect;
   output wire eq_valid_s4;
   output wire [AG_YWORD_W-1:0] eq_word_s4;
   output wire eq_defect_s4;
   output wire eq_marker_s4;
+  output wire [AG_COEF_BUS_W-1:0] eq_coef_live;  // c(n) of the word on cond_word_s3
+  output wire eq_err_valid;
+  output wire eq_err_defect;
+  output wire [AG_ERRSQ_W-1:0] eq_err_sumsq;
 
   localparam integer HIST_N = AG_NTAP - 1;  // samples kept from earlier words
   localparam integer HIST_W = HIST_N * AG_CW;
@@ -43,12 +60,10 @@ module ag_eq (
   localparam integer PART_W = PROD_W + 2;
   localparam integer ACC_W = PROD_W + 3;
   localparam integer SHIFT_W = ACC_W - AG_COEF_FRAC;
+  localparam integer GRAD_BUS_W = AG_NTAP * AG_GRAD_W;
   localparam [ACC_W-1:0] ROUND = 1 << (AG_COEF_FRAC - 1);
   localparam signed [SHIFT_W-1:0] Y_MAX = (1 <<< (AG_YW - 1)) - 1;
   localparam signed [SHIFT_W-1:0] Y_MIN = -(1 <<< (AG_YW - 1));
-  localparam [AG_COEF_BUS_W-1:0] COEF_RESET = {
-    {(AG_COEF_BUS_W - AG_COEF_W) {1'b0}}, AG_COEF_CENTER_RESET
-  } << (AG_COEF_CENTER * AG_COEF_W);
 
   // SIDEBAND PIPELINE
   reg     [                       4:1] eq_valid_q;
@@ -57,19 +72,19 @@ module ag_eq (
 
   // SAMPLE HISTORY AND COEFFICIENTS
   reg     [                HIST_W-1:0] eq_hist_q;  // x[4n-10] in the low byte
-  reg     [         AG_COEF_BUS_W-1:0] eq_coef_q;
   wire    [              WINDOW_W-1:0] eq_window_s0;
-  wire                                 eq_coef_load_s0;
-  wire    [         AG_COEF_BUS_W-1:0] eq_coef_s0;
+  reg     [              WINDOW_W-1:0] eq_window_s1;
+  reg     [         AG_COEF_BUS_W-1:0] eq_coef_s1;
 
   // ARITHMETIC PIPELINE
-  wire    [          NPROD*PROD_W-1:0] eq_prod_s1;
+  wire    [          NPROD*PROD_W-1:0] eq_prod_s2;
   reg     [AG_NLANE*NGROUP*PART_W-1:0] eq_part_next;
-  reg     [AG_NLANE*NGROUP*PART_W-1:0] eq_part_s2;
-  reg     [        AG_NLANE*ACC_W-1:0] eq_acc_next;
-  reg     [        AG_NLANE*ACC_W-1:0] eq_acc_s3;
+  reg     [AG_NLANE*NGROUP*PART_W-1:0] eq_part_s3;
   reg     [            AG_YWORD_W-1:0] eq_word_next;
   reg     [            AG_YWORD_W-1:0] eq_word_q;
+
+  // ADAPTATION
+  wire    [            GRAD_BUS_W-1:0] eq_grad;
 
   integer                              lane;
   integer                              group;
@@ -78,22 +93,44 @@ module ag_eq (
   reg     [                 ACC_W-1:0] acc_sum;
   reg     [               SHIFT_W-1:0] shifted;
 
-  // WINDOW AND COEFFICIENT SELECT
+  // GRADIENT AND ERROR
+  ag_eq_grad u_grad (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_enable   (regs_enable),
+      .cond_valid_s3 (cond_valid_s3),
+      .cond_word_s3  (cond_word_s3),
+      .eq_stage_valid(eq_valid_q),
+      .eq_valid_s4   (eq_valid_s4),
+      .eq_word_s4    (eq_word_s4),
+      .lvl_ideal     (lvl_ideal),
+      .vit_valid     (vit_valid),
+      .vit_bits      (vit_bits),
+      .vit_defect    (vit_defect),
+      .eq_grad       (eq_grad),
+      .eq_err_valid  (eq_err_valid),
+      .eq_err_defect (eq_err_defect),
+      .eq_err_sumsq  (eq_err_sumsq)
+  );
+
+  // LIVE COEFFICIENTS
+  ag_eq_lms u_lms (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .regs_enable     (regs_enable),
+      .cond_valid_s3   (cond_valid_s3),
+      .cond_marker_s3  (cond_marker_s3),
+      .regs_coef       (regs_coef),
+      .regs_adapt      (regs_adapt),
+      .regs_commit_mask(regs_commit_mask),
+      .eq_grad         (eq_grad),
+      .eq_coef_live    (eq_coef_live)
+  );
+
+  // STAGE 1 WINDOW AND COEFFICIENTS
+  // The live set of a word is computed in the cycle the word is presented, so
+  // it is registered next to the window and the multipliers run one stage on.
   assign eq_window_s0 = {cond_word_s3, eq_hist_q};
-
-  // The committed set bypasses the live register in the cycle of the marked
-  // word, because that word is already computed with the new coefficients.
-  assign eq_coef_load_s0 = regs_enable & cond_valid_s3 & cond_marker_s3 &
-      regs_commit_mask[AG_GRP_COEF];
-  assign eq_coef_s0 = eq_coef_load_s0 ? regs_coef : eq_coef_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_coef_q <= COEF_RESET;
-    end else if (!regs_enable || eq_coef_load_s0) begin
-      eq_coef_q <= regs_coef;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,6 +140,11 @@ module ag_eq (
     end else if (cond_valid_s3) begin
       eq_hist_q <= eq_window_s0[WINDOW_W-1-:HIST_W];
     end
+  end
+
+  always @(posedge clk) begin
+    eq_window_s1 <= eq_window_s0;
+    eq_coef_s1   <= eq_coef_live;
   end
 
   // SIDEBAND
@@ -122,37 +164,37 @@ module ag_eq (
     end
   end
 
-  // STAGE 1 PRODUCTS
+  // STAGE 2 PRODUCTS
   genvar g_lane;
   genvar g_tap;
   generate
     for (g_lane = 0; g_lane < AG_NLANE; g_lane = g_lane + 1) begin : g_lanes
       for (g_tap = 0; g_tap < AG_NTAP; g_tap = g_tap + 1) begin : g_taps
-        wire signed [AG_CW-1:0] eq_sample_s0;
-        wire signed [AG_COEF_W-1:0] eq_tap_s0;
-        reg signed [PROD_W-1:0] eq_product_s1;
+        wire signed [AG_CW-1:0] eq_sample_s1;
+        wire signed [AG_COEF_W-1:0] eq_tap_s1;
+        reg signed [PROD_W-1:0] eq_product_s2;
 
-        assign eq_sample_s0 = eq_window_s0[(HIST_N+g_lane-g_tap)*AG_CW+:AG_CW];
-        assign eq_tap_s0 = eq_coef_s0[g_tap*AG_COEF_W+:AG_COEF_W];
+        assign eq_sample_s1 = eq_window_s1[(HIST_N+g_lane-g_tap)*AG_CW+:AG_CW];
+        assign eq_tap_s1 = eq_coef_s1[g_tap*AG_COEF_W+:AG_COEF_W];
 
         always @(posedge clk) begin
-          eq_product_s1 <= eq_sample_s0 * eq_tap_s0;
+          eq_product_s2 <= eq_sample_s1 * eq_tap_s1;
         end
 
-        assign eq_prod_s1[(g_lane*AG_NTAP+g_tap)*PROD_W+:PROD_W] = eq_product_s1;
+        assign eq_prod_s2[(g_lane*AG_NTAP+g_tap)*PROD_W+:PROD_W] = eq_product_s2;
       end
     end
   endgenerate
 
-  // STAGE 2 PARTIAL SUMS
+  // STAGE 3 PARTIAL SUMS
   always @* begin
     for (lane = 0; lane < AG_NLANE; lane = lane + 1) begin
       for (group = 0; group < NGROUP; group = group + 1) begin
         part_sum = {PART_W{1'b0}};
         for (tap = group * GROUP_N; tap < (group + 1) * GROUP_N; tap = tap + 1) begin
           if (tap < AG_NTAP) begin
-            part_sum = part_sum + {{(PART_W - PROD_W) {eq_prod_s1[(lane*AG_NTAP+tap+1)*PROD_W-1]}},
-                                   eq_prod_s1[(lane*AG_NTAP+tap)*PROD_W+:PROD_W]};
+            part_sum = part_sum + {{(PART_W - PROD_W) {eq_prod_s2[(lane*AG_NTAP+tap+1)*PROD_W-1]}},
+                                   eq_prod_s2[(lane*AG_NTAP+tap)*PROD_W+:PROD_W]};
           end
         end
         eq_part_next[(lane*NGROUP+group)*PART_W+:PART_W] = part_sum;
@@ -161,29 +203,18 @@ module ag_eq (
   end
 
   always @(posedge clk) begin
-    eq_part_s2 <= eq_part_next;
+    eq_part_s3 <= eq_part_next;
   end
 
-  // STAGE 3 LANE SUMS
+  // STAGE 4 LANE SUMS, SCALE AND SATURATE
   always @* begin
     for (lane = 0; lane < AG_NLANE; lane = lane + 1) begin
       acc_sum = ROUND;
       for (group = 0; group < NGROUP; group = group + 1) begin
-        acc_sum = acc_sum + {{(ACC_W - PART_W) {eq_part_s2[(lane*NGROUP+group+1)*PART_W-1]}},
-                             eq_part_s2[(lane*NGROUP+group)*PART_W+:PART_W]};
+        acc_sum = acc_sum + {{(ACC_W - PART_W) {eq_part_s3[(lane*NGROUP+group+1)*PART_W-1]}},
+                             eq_part_s3[(lane*NGROUP+group)*PART_W+:PART_W]};
       end
-      eq_acc_next[lane*ACC_W+:ACC_W] = acc_sum;
-    end
-  end
-
-  always @(posedge clk) begin
-    eq_acc_s3 <= eq_acc_next;
-  end
-
-  // STAGE 4 SCALE AND SATURATE
-  always @* begin
-    for (lane = 0; lane < AG_NLANE; lane = lane + 1) begin
-      shifted = eq_acc_s3[lane*ACC_W+AG_COEF_FRAC+:SHIFT_W];
+      shifted = acc_sum[AG_COEF_FRAC+:SHIFT_W];
       if ($signed(shifted) > Y_MAX) begin
         eq_word_next[lane*AG_YW+:AG_YW] = Y_MAX[AG_YW-1:0];
       end else if ($signed(shifted) < Y_MIN) begin

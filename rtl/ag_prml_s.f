@@ -4,6 +4,8 @@ rtl/ag_rst_sync.v
 rtl/ag_apb_bridge.v
 rtl/ag_regs_bank.v
 rtl/ag_regs_status.v
+rtl/ag_regs_qual.v
+rtl/ag_regs_snap.v
 rtl/ag_regs.v
 rtl/ag_cond_capture.v
 rtl/ag_cond_dc.v
@@ -16,7 +18,11 @@ rtl/ag_tr_runs.v
 rtl/ag_tr_sync.v
 rtl/ag_tr_loop.v
 rtl/ag_tr.v
+rtl/ag_bundle_fifo.v
+rtl/ag_eq_grad.v
+rtl/ag_eq_lms.v
 rtl/ag_eq.v
+rtl/ag_lvl_adapt.v
 rtl/ag_lvl.v
 rtl/ag_vit_bmu.v
 rtl/ag_vit_acs.v

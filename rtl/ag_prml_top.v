@@ -101,12 +101,8 @@ module ag_prml_top (
   wire [AG_LOOP_GAIN_W-1:0] regs_loop_gain;
   wire [       AG_NGRP-1:0] regs_commit_mask;
 
-  // Consumed only by the coefficient and level adaptation, which this build
-  // does not contain yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [    AG_ADAPT_W-1:0] regs_adapt;
   wire [  AG_LVL_BUS_W-1:0] lvl_ideal;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // SAMPLE SOURCE
   wire                      cond_in_valid;
@@ -127,6 +123,8 @@ module ag_prml_top (
   wire                      tr_phase_lock;
   wire                      tr_clamp_min;
   wire                      tr_clamp_max;
+  wire [    AG_INTEG_W-1:0] tr_integ;
+  wire                      tr_sync_miss;
 
   // EQUALIZER AND LEVELS
   wire                      eq_valid_s4;
@@ -134,6 +132,10 @@ module ag_prml_top (
   wire                      eq_defect_s4;
   wire                      eq_marker_s4;
   wire [  AG_LVL_BUS_W-1:0] lvl_levels;
+  wire [ AG_COEF_BUS_W-1:0] eq_coef_live;
+  wire                      eq_err_valid;
+  wire                      eq_err_defect;
+  wire [    AG_ERRSQ_W-1:0] eq_err_sumsq;
 
   // DETECTOR AND OUTPUT
   wire                      vit_valid;
@@ -202,10 +204,20 @@ module ag_prml_top (
       .cond_take        (cond_take),
       .cond_marker_take (cond_marker_take),
       .cond_defect      (cond_defect),
+      .cond_valid_s3    (cond_valid_s3),
       .tr_freq_lock     (tr_freq_lock),
       .tr_phase_lock    (tr_phase_lock),
       .tr_clamp_min     (tr_clamp_min),
       .tr_clamp_max     (tr_clamp_max),
+      .tr_sync_miss     (tr_sync_miss),
+      .tr_dco_word      (tr_dco_word),
+      .tr_integ         (tr_integ),
+      .eq_valid_s4      (eq_valid_s4),
+      .eq_coef_live     (eq_coef_live),
+      .eq_err_valid     (eq_err_valid),
+      .eq_err_defect    (eq_err_defect),
+      .eq_err_sumsq     (eq_err_sumsq),
+      .lvl_levels       (lvl_levels),
       .out_drop         (out_drop),
       .out_marker_done  (out_marker_done),
       .vit_repair       (vit_repair),
@@ -308,7 +320,9 @@ module ag_prml_top (
       .tr_freq_lock    (tr_freq_lock),
       .tr_phase_lock   (tr_phase_lock),
       .tr_clamp_min    (tr_clamp_min),
-      .tr_clamp_max    (tr_clamp_max)
+      .tr_clamp_max    (tr_clamp_max),
+      .tr_integ        (tr_integ),
+      .tr_sync_miss    (tr_sync_miss)
   );
 
   ag_eq u_eq (
@@ -320,22 +334,37 @@ module ag_prml_top (
       .cond_defect_s3  (cond_defect_s3),
       .cond_marker_s3  (cond_marker_s3),
       .regs_coef       (regs_coef),
+      .regs_adapt      (regs_adapt),
       .regs_commit_mask(regs_commit_mask),
+      .lvl_ideal       (lvl_ideal),
+      .vit_valid       (vit_valid),
+      .vit_bits        (vit_bits),
+      .vit_defect      (vit_defect),
       .eq_valid_s4     (eq_valid_s4),
       .eq_word_s4      (eq_word_s4),
       .eq_defect_s4    (eq_defect_s4),
-      .eq_marker_s4    (eq_marker_s4)
+      .eq_marker_s4    (eq_marker_s4),
+      .eq_coef_live    (eq_coef_live),
+      .eq_err_valid    (eq_err_valid),
+      .eq_err_defect   (eq_err_defect),
+      .eq_err_sumsq    (eq_err_sumsq)
   );
 
   ag_lvl u_lvl (
       .clk             (clk),
       .rst_n           (core_rst_n),
       .regs_enable     (regs_enable),
+      .cond_valid_s3   (cond_valid_s3),
+      .cond_marker_s3  (cond_marker_s3),
       .eq_valid_s4     (eq_valid_s4),
-      .eq_marker_s4    (eq_marker_s4),
+      .eq_word_s4      (eq_word_s4),
       .regs_level      (regs_level),
       .regs_target     (regs_target),
+      .regs_adapt      (regs_adapt),
       .regs_commit_mask(regs_commit_mask),
+      .vit_valid       (vit_valid),
+      .vit_bits        (vit_bits),
+      .vit_defect      (vit_defect),
       .lvl_levels      (lvl_levels),
       .lvl_ideal       (lvl_ideal)
   );

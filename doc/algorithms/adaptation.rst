@@ -1,8 +1,6 @@
 Adaptation
 ==========
 
-The coefficient and level adaptation described here is not yet in the RTL.
-
 ``ag_eq`` adapts the 11 shared coefficients by a delayed block LMS, and
 ``ag_lvl`` adapts the 16 reference levels, one level per sample. Both
 follow "Parallel Data Extraction Architecture for High-speed Playback of
@@ -64,13 +62,12 @@ was computed from:
    * - ``D_LMS``
      - 28 words
      - ``cond_word_s3``
-     - equalizer (4) and detector (18) latency to the bundle, then five
-       update stages and one spare
+     - equalizer (4) and detector (18) latency to the bundle, then four
+       update stages and two spare
    * - ``D_LVL``
      - 22 words
      - ``eq_word_s4``
-     - detector latency (18) to the bundle, then two update stages and
-       two spare
+     - detector latency (18) to the bundle, then three update stages
 
 In variant S a valid word arrives on every cycle, which is the tightest
 case. In variant A the bundle of word *m* arrives when fewer words have
@@ -238,36 +235,93 @@ Numbers
 Pipeline
 --------
 
-A sketch that meets the delays, with word *m* on ``cond_word_s3`` in cycle
-*t* and every cycle valid:
+Each unit writes the bundles of ``ag_vit`` into a FIFO of 16 entries on
+``vit_valid`` and reads bundle *m* when a fixed later word reaches a fixed
+stage. Every stage from the read to the accumulators either advances on
+valid words or moves one cycle at a time together with a word of the
+equalizer pipeline, so which sample meets which decision never depends on
+the cycles between words. The FIFO holds one or two bundles in variant S
+and at most 13 in variant A.
+
+In the coefficient loop, with word *m* on ``cond_word_s3`` in cycle *t*
+and a valid word in every cycle:
 
 .. list-table::
    :header-rows: 1
 
-   * - Edge
+   * - Cycle
      - Work
    * - *t* + 22
-     - bundle of word *m* on ``vit_bits``
-   * - *t* + 23
-     - patterns, ideal levels, ``e`` and ``q`` of the four lanes
-   * - *t* + 24
-     - 44 gradient products
+     - bundle of word *m* on ``vit_bits``, written into the FIFO
    * - *t* + 25
-     - lane sums ``g_i``, gain shift
+     - word *m* + 25 at the input reads bundle *m*, patterns, ideal levels,
+       ``e`` and ``q`` of the four lanes
    * - *t* + 26
-     - accumulators ``W_i``
+     - 44 gradient products summed into ``g_i``, and the sum of ``e``
+       squared
    * - *t* + 27
-     - live coefficients, ready for word *m* + 28 at the filter input
+     - ``u_i(m)`` scaled twice, with the live ADAPT fields and with the
+       committed ones
+   * - *t* + 28
+     - word *m* + 28 at the input: ``W_i`` updated with the scaled update
+       that its own ADAPT fields select, and ``c_i`` rounded
 
-For the levels, with word *m* on ``eq_word_s4`` in cycle *t*, the bundle
-arrives at *t* + 18 and the level indices and samples are registered at
-*t* + 19. ``Q(n)`` can load at the edge that ends the cycle presenting word
-*n-1*, together with the rounded live levels, so it is ready for word *n*
-even when the words follow without a gap. The conditioned words of the
-gradient window (four words) and the equalized words wait in delay lines
-that advance on valid words. The table is a sketch. The rules in words
-above decide, and the RTL adds registers where the sketch is short of the
-stated delay.
+The live set of a word is thus formed in the cycle that presents the word
+and is registered next to its samples, so the filter multiplies one stage
+later. The accumulator update, saturation and rounding are the one-cycle
+loop of the unit. ``eq_coef_live`` shows ``c_i(n)`` in the cycle that
+presents word *n*.
+
+The conditioned words wait in a line of 29 words that advances on valid
+input words, and the equalized words in a line of 25 that advances on
+``eq_valid_s4``. Words still inside the filter have not reached the second
+line, so the read position moves by their number.
+
+The errors of word *m* also feed the quality measure of the registers.
+``eq_err_valid`` is high for one cycle after the edge that ends the cycle
+presenting word *m* + 26 on ``cond_word_s3``, with ``eq_err_defect`` =
+``def(m)`` and ``eq_err_sumsq`` the exact sum of ``e(k)`` squared over the
+four lanes (18 bits, unsigned). It pulses for every paired word of a run,
+also with LMS_EN clear.
+
+In the level loop, with word *m* on ``eq_word_s4`` in cycle *t*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - *t* + 18
+     - bundle of word *m* on ``vit_bits``, written into the FIFO
+   * - *t* + 19
+     - word *m* + 22 in stage 1 of the equalizer reads bundle *m* and
+       ``y`` of word *m*, level indices, live LEVEL fields of word *m* + 22
+   * - *t* + 20
+     - ``y(k)·256`` plus the rounding half, split at the shift *s*
+   * - *t* + 21
+     - ``Q_l(m + 22)`` and the rounded levels
+   * - *t* + 22
+     - word *m* + 22 on ``eq_word_s4`` with ``lvl_levels`` = ``L(m + 22)``
+
+``ag_lvl`` follows its words through the equalizer with its own copy of
+the input valid and marker, because the latency of ``ag_eq`` is fixed in
+cycles. The accumulators load or update at the edge before the word
+reaches ``eq_word_s4``, which is the edge that ends the cycle presenting
+word *n* - 1 when words follow without a gap.
+
+The level update is one cycle in a loop, so it is rearranged without
+changing its result. With ``T = y(k)·256 + 2^(s-1)``, or ``y(k)·256`` for
+*s* = 0,
+
+.. code-block:: text
+
+   (T - Q) >> s = (T >> s) - (Q >> s) - [T mod 2^s < Q mod 2^s]
+
+and only ``Q >> s``, ``Q mod 2^s`` and the comparison remain inside the
+loop. Two lanes of one word can select the same level only for the
+patterns 00000 and 11111, because any other shared pattern would hold an
+isolated bit, so the other 14 levels take at most one lane per word.
+``ag_lvl`` asserts both facts.
 
 Stability and gains
 -------------------

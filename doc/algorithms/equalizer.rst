@@ -6,8 +6,8 @@ set of coefficients because they see one channel. Every valid word from
 ``ag_cond`` produces one valid word of four equalized samples, a fixed
 number of cycles later.
 
-Coefficient adaptation (ADAPT.LMS_EN) is not implemented yet. The live
-coefficients change only when a commit loads them.
+The coefficients adapt by the delayed block LMS of the adaptation notes,
+which also define the live set *c_i(n)* of every word.
 
 Filter
 ------
@@ -27,8 +27,9 @@ Output lane *j* of word *n* is
 
 where:
 
-- *c_i* is coefficient *i* as a signed 10-bit integer (COEF *i*, 7
-  fraction bits, bits [10i+9:10i] of ``regs_coef``);
+- *c_i* is live coefficient *i* of word *n* as a signed 10-bit integer (7
+  fraction bits, tap *i* in bits [10i+9:10i] of ``regs_coef`` and
+  ``eq_coef_live``);
 - *x* is the signed 8-bit conditioned sample;
 - the sum is exact (it needs 21 bits);
 - ``>>`` is an arithmetic shift right, so the rounding adds one half and
@@ -68,16 +69,18 @@ Coefficient loading
 -------------------
 
 The filter uses a live set of 11 coefficients, loaded from the committed
-coefficients (group 0 of the commit mask, ``AG_GRP_COEF``).
+coefficients (group 0 of the commit mask, ``AG_GRP_COEF``) and moved by the
+LMS between loads.
 
 - While ``regs_enable`` is low the live set is loaded from ``regs_coef`` on
   every cycle. A run therefore starts with the coefficients committed when
   it was enabled.
 - While enabled, a valid word that carries the commit marker, with bit
   ``AG_GRP_COEF`` of ``regs_commit_mask`` set, loads the live set. All four
-  lanes of the marked word are computed with the new coefficients, and so
-  is every later word. Earlier words, including the ones whose samples
-  share the filter window with the marked word, keep the old set.
+  lanes of the marked word are computed with exactly the committed
+  coefficients, and later words with the set adapted from them. Earlier
+  words, including the ones whose samples share the filter window with the
+  marked word, keep the old set.
 - A marked word without that mask bit changes nothing.
 
 Sideband and timing
@@ -99,18 +102,19 @@ Pipeline
    * - Stage
      - Work
    * - 1
-     - 44 products of 8 x 10 bits, from the input word and the three
-       stored words
+     - the input word with the ten stored samples, and the live set of the
+       word
    * - 2
-     - per lane, three partial sums of four, four and three products
+     - 44 products of 8 x 10 bits
    * - 3
-     - per lane, the sum of the partial sums and the rounding constant
+     - per lane, three partial sums of four, four and three products
    * - 4
-     - shift, saturation, output register
+     - per lane, the sum of the partial sums and the rounding constant,
+       shift, saturation, output register
 
-The coefficient for the marked word is chosen by a multiplexer ahead of the
-multipliers, so the new set takes effect in the cycle in which the marked
-word enters, without a pipeline bubble.
+The live set of a word is formed in the cycle in which the word enters (a
+commit load or an LMS update) and registered in stage 1 next to the
+samples, so a new set takes effect on its word without a pipeline bubble.
 
 Disable
 -------

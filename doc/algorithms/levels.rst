@@ -53,8 +53,8 @@ Level *m* occupies bits [8m+7:8m] of ``lvl_levels``, ``lvl_ideal`` and
 ``regs_level``, as a signed 8-bit value on the scale of the equalized
 samples.
 
-Level adaptation (ADAPT.LEVEL_EN) is not implemented yet. The live levels
-change only when a commit loads them.
+The live levels adapt one level per sample as the adaptation notes
+describe, which also define the live levels *L_l(n)* of every word.
 
 Ideal levels
 ------------
@@ -80,23 +80,26 @@ Live levels
 
 The detector uses the live levels on ``lvl_levels``. They are loaded from
 the committed levels on ``regs_level`` (group 1 of the commit mask,
-``AG_GRP_LEVEL``).
+``AG_GRP_LEVEL``) and adapted between loads.
 
 - While ``regs_enable`` is low the live levels are loaded from
   ``regs_level`` on every cycle, so a run starts with the levels committed
   when it was enabled.
 - While enabled, a valid word on ``eq_word_s4`` that carries the commit
   marker, with bit ``AG_GRP_LEVEL`` of ``regs_commit_mask`` set, loads the
-  live levels. The marked word is the first word detected with the new
-  levels. Every earlier word is detected with the old ones.
+  live levels. The marked word is the first word detected with exactly the
+  committed levels, and later words with the levels adapted from them.
+  Every earlier word is detected with the old ones.
 - A marked word without that mask bit changes nothing.
 
 Timing
 ------
 
 ``lvl_levels`` in a cycle is the level set for the word on ``eq_word_s4``
-in that same cycle. In the cycle of a marked word the output already shows
-the committed levels, through a bypass around the live register, and the
-register holds them from the next cycle on. The detector must therefore
-apply ``lvl_levels`` to a word in the cycle in which it takes that word
-from ``eq_word_s4``, or carry the levels along with the word.
+in that same cycle. ``ag_lvl`` sees the marker and valid bit of a word
+four cycles ahead on ``cond_marker_s3`` and ``cond_valid_s3``, and loads or
+updates its accumulators at the edge before the word reaches
+``eq_word_s4``, so no bypass is needed. The levels may change on any word.
+The detector must therefore apply ``lvl_levels`` to a word in the cycle in
+which it takes that word from ``eq_word_s4``, or carry the levels along
+with the word.

@@ -1,8 +1,16 @@
 // Binds the equalizer checker into every ag_eq.
 bind ag_eq ag_eq_chk #(
-    .LAT       (AG_LAT_EQ),
-    .COEF_BUS_W(AG_COEF_BUS_W),
-    .GRP_COEF  (AG_GRP_COEF)
+    .LAT         (AG_LAT_EQ),
+    .NTAP        (AG_NTAP),
+    .COEF_W      (AG_COEF_W),
+    .GRP_COEF    (AG_GRP_COEF),
+    .ACC_W       (AG_COEF_ACC_W),
+    .UPDATE_W    (AG_GRAD_W + 7),
+    .GRAD_W      (AG_GRAD_W),
+    .NLVL        (AG_NLVL),
+    .PATTERNS    (AG_LVL_PATTERNS),
+    .FIFO_DEPTH  (1 << AG_BUNDLE_FIFO_AW),
+    .FIFO_COUNT_W(AG_BUNDLE_FIFO_AW + 1)
 ) u_eq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -12,8 +20,22 @@ bind ag_eq ag_eq_chk #(
     .cond_marker_s3  (cond_marker_s3),
     .regs_coef       (regs_coef),
     .regs_commit_mask(regs_commit_mask),
-    .eq_coef_q       (eq_coef_q),
+    .eq_coef_live    (eq_coef_live),
     .eq_valid_s4     (eq_valid_s4),
     .eq_defect_s4    (eq_defect_s4),
-    .eq_marker_s4    (eq_marker_s4)
+    .eq_marker_s4    (eq_marker_s4),
+    .eq_err_valid    (eq_err_valid),
+    .eq_err_defect   (eq_err_defect),
+    .eq_grad         (eq_grad),
+    .eq_pair         (u_grad.eq_pair),
+    .eq_decisions    (u_grad.eq_decisions_e0),
+    .eq_fifo_push    (u_grad.eq_fifo_push),
+    .eq_fifo_count   (u_grad.u_fifo.fifo_count_q),
+    .eq_load         (u_lms.eq_load),
+    .eq_apply        (u_lms.eq_apply),
+    .eq_mark_adapt   (u_lms.eq_mark_adapt),
+    .eq_update_live  (u_lms.eq_update_live_q),
+    .eq_update_commit(u_lms.eq_update_commit_q),
+    .eq_acc_q        (u_lms.eq_acc_q),
+    .eq_acc_next     (u_lms.eq_acc_next)
 );

@@ -34,6 +34,7 @@ localparam integer AG_NPATH = 68;
 // TIMING LOOP
 localparam integer AG_DCO_W = 14;
 localparam integer AG_GAIN_W = 4;  // every loop gain is a right shift
+localparam integer AG_INTEG_W = 30;  // loop integrator, unsigned, 16 fraction bits
 
 // SHADOW GROUPS, bit positions in the commit mask
 localparam integer AG_GRP_COEF = 0;
@@ -60,6 +61,42 @@ localparam integer AG_ADAPT_W = 10;
 
 // EQUALIZER ERROR, per word, for the quality measure
 localparam integer AG_ERRSQ_W = 18;  // sum over the lanes of (y - ideal level)^2
+
+// ADAPTATION
+localparam integer AG_D_LMS = 28;  // words from a gradient to its update, counted at cond_word_s3
+localparam integer AG_D_LVL = 22;  // words from a level error to its update, counted at eq_word_s4
+localparam integer AG_MU_W = 4;
+localparam integer AG_LVL_GAIN_W = 4;
+localparam integer AG_ERR_W = 9;  // y - ideal level, codes
+localparam integer AG_QERR_W = 5;  // quantized error, units of 4 codes
+localparam integer AG_QERR_SHIFT = 2;
+localparam integer AG_GRAD_W = 15;  // block gradient of one tap
+localparam integer AG_COEF_ACC_W = 26;  // coefficient accumulator, 23 fraction bits
+localparam integer AG_COEF_ACC_SHIFT = 16;  // accumulator bits below the coefficient LSB
+localparam integer AG_LVL_ACC_W = 16;  // level accumulator, 8 fraction bits
+localparam integer AG_LVL_ACC_SHIFT = 8;
+localparam integer AG_BUNDLE_W = AG_NLANE + 1;  // decisions and defect flag of one word
+localparam integer AG_BUNDLE_FIFO_AW = 4;  // 16 bundles, enough for variant A
+
+// Five-bit NRZ pattern of each level index, a(k) in bit 0
+localparam [AG_NLVL*5-1:0] AG_LVL_PATTERNS = {
+  5'b11111,
+  5'b11110,
+  5'b11100,
+  5'b11001,
+  5'b11000,
+  5'b10011,
+  5'b10001,
+  5'b10000,
+  5'b01111,
+  5'b01110,
+  5'b01100,
+  5'b00111,
+  5'b00110,
+  5'b00011,
+  5'b00001,
+  5'b00000
+};
 
 // AXI4-STREAM SIDEBAND
 localparam integer AG_TDATA_W = 8;

@@ -1,0 +1,127 @@
+// Assertions on the level loading and the level update of ag_lvl.
+module ag_lvl_chk #(
+    parameter int NLANE = 4,
+    parameter int NLVL = 16,
+    parameter int LW = 8,
+    parameter int ACC_W = 16,
+    parameter int TARGET_W = 17,
+    parameter int FRAC_W = 16,
+    parameter int GAIN_W = 4,
+    parameter int FIFO_DEPTH = 16,
+    parameter int FIFO_COUNT_W = 5
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      regs_enable,
+    input logic                      eq_valid_s4,
+    input logic [       NLVL*LW-1:0] regs_level,
+    input logic [       NLVL*LW-1:0] lvl_levels,
+    input logic                      lvl_valid_s4,
+    input logic                      lvl_pair_s1,
+    input logic [    NLANE*NLVL-1:0] lvl_hot_s1,
+    input logic                      lvl_fifo_push,
+    input logic [  FIFO_COUNT_W-1:0] lvl_fifo_count,
+    input logic                      lvl_valid_s3,
+    input logic                      lvl_load_s3,
+    input logic                      lvl_step_s3,
+    input logic                      lvl_defect_s3,
+    input logic [    NLANE*NLVL-1:0] lvl_hot_s3,
+    input logic [NLANE*TARGET_W-1:0] lvl_high_s3,
+    input logic [  NLANE*FRAC_W-1:0] lvl_low_s3,
+    input logic [        GAIN_W-1:0] lvl_gain_s3,
+    input logic [    NLVL*ACC_W-1:0] lvl_acc_q,
+    input logic [    NLVL*ACC_W-1:0] lvl_acc_next
+);
+
+  // The state before the first reset is random, so checking starts after it.
+  bit   reset_seen = 1'b0;
+  logic active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign active = rst_n && reset_seen;
+
+  // POSITION OF THE WORDS
+  ap_stage_matches_equalizer :
+  assert property (@(posedge clk) disable iff (!active) lvl_valid_s4 == eq_valid_s4);
+
+  // LOADING
+  ap_levels_follow_disabled :
+  assert property (@(posedge clk) disable iff (!active) !regs_enable |=> lvl_levels == $past(
+      regs_level
+  ));
+
+  ap_acc_hold :
+  assert property (@(posedge clk) disable iff (!active) !lvl_load_s3 && !lvl_step_s3 |->
+      lvl_acc_next == lvl_acc_q);
+
+  // LEVEL INDICES
+  function automatic bit indices_legal(logic [NLANE*NLVL-1:0] hot);
+    int lanes;
+    for (int lane = 0; lane < NLANE; lane++) begin
+      if (!$onehot(hot[lane*NLVL+:NLVL])) return 1'b0;
+    end
+    // Only 00000 and 11111 can be selected by two lanes of one word.
+    for (int level = 1; level < NLVL - 1; level++) begin
+      lanes = 0;
+      for (int lane = 0; lane < NLANE; lane++) lanes += int'(hot[lane*NLVL+level]);
+      if (lanes > 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  ap_index_legal :
+  assert property (@(posedge clk) disable iff (!active) lvl_pair_s1 |-> indices_legal(lvl_hot_s1));
+
+  // DEFECT WORDS
+  ap_defect_no_update :
+  assert property (@(posedge clk) disable iff (!active)
+      lvl_valid_s3 && lvl_defect_s3 && !lvl_load_s3 |-> lvl_acc_next == lvl_acc_q);
+
+  // EXACT SATURATING UPDATE
+  // The update is recomputed here directly from the notes, as a sum over the
+  // lanes of (y * 256 + half - Q) >> s, from the split targets of the design.
+  function automatic bit update_exact(logic [NLVL*ACC_W-1:0] acc, logic [NLVL*ACC_W-1:0] next,
+                                      logic [NLANE*NLVL-1:0] hot, logic [NLANE*TARGET_W-1:0] high,
+                                      logic [NLANE*FRAC_W-1:0] low, logic [GAIN_W-1:0] gain);
+    longint level_acc;
+    longint target;
+    longint sum;
+    longint limit;
+    limit = longint'(1) <<< (ACC_W - 1);
+    for (int level = 0; level < NLVL; level++) begin
+      level_acc = longint'($signed(acc[level*ACC_W+:ACC_W]));
+      sum = level_acc;
+      for (int lane = 0; lane < NLANE; lane++) begin
+        if (hot[lane*NLVL+level]) begin
+          target = (longint'($signed(high[lane*TARGET_W+:TARGET_W])) <<< gain) +
+              longint'(low[lane*FRAC_W+:FRAC_W]);
+          sum += (target - level_acc) >>> gain;
+        end
+      end
+      if (sum > limit - 1) sum = limit - 1;
+      if (sum < -limit) sum = -limit;
+      if (longint'($signed(next[level*ACC_W+:ACC_W])) != sum) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  ap_update_exact :
+  assert property (@(posedge clk) disable iff (!active) lvl_step_s3 && !lvl_load_s3 |->
+      update_exact(
+      lvl_acc_q, lvl_acc_next, lvl_hot_s3, lvl_high_s3, lvl_low_s3, lvl_gain_s3
+  ));
+
+  // BUNDLE FIFO
+  ap_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!active)
+      lvl_fifo_push && !lvl_pair_s1 |-> lvl_fifo_count < FIFO_DEPTH);
+
+  ap_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!active) lvl_pair_s1 |-> lvl_fifo_count != 0);
+
+endmodule
