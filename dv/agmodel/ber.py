@@ -22,7 +22,10 @@ PRINTED = (
     "model",
     "timing",
     "snr_db",
+    "ppm",
     "seed",
+    "start",
+    "adapt",
     "frames",
     "bits",
     "errors",
@@ -111,14 +114,25 @@ class TwinRunner:
         return self.model.lock_trace()
 
 
-def run_model(kind, channel, registers=None, genie=False):
+def reset_coefficients():
+    """Centre tap only, as real values and as 10-bit integers."""
+    integers = np.array(C.COEF_RESET, dtype=np.int64)
+    return integers / float(1 << C.COEF_FRAC), integers
+
+
+def run_model(kind, channel, registers=None, genie=False, from_reset=False):
     """Closed-loop run of one model over the whole channel. Returns (runner, front end).
 
     With genie set the DCO words of the model are ignored and the DCO stays
     at its reset code, which samples a 1.6 Gbit/s channel at 0 ppm exactly
-    at the bit centres when the channel starts half a bit early.
+    at the bit centres when the channel starts half a bit early. With
+    from_reset the equalizer starts from the reset coefficients instead of
+    the MMSE set.
     """
-    real, integers, _ = mmse.coefficients(channel)
+    if from_reset:
+        real, integers = reset_coefficients()
+    else:
+        real, integers, _ = mmse.coefficients(channel)
     if kind == "twin":
         runner = TwinRunner(real, registers)
     elif kind == "exact":
@@ -223,6 +237,7 @@ def measure(
     registers=None,
     genie=False,
     preamble=PREAMBLE_FRAMES,
+    from_reset=False,
 ):
     config = channel_config or ChannelConfig()
     config.frames = frames_for(bits, preamble)
@@ -232,7 +247,7 @@ def measure(
         config.start_fs = config.start_fs or dco_period_fs(DCO_RESET) // 2
     started = time.time()
     channel = Channel(config)
-    runner, frontend = run_model(kind, channel, registers, genie)
+    runner, frontend = run_model(kind, channel, registers, genie, from_reset)
     detected_start, detected = runner.output()
 
     # The detector decision of sample index k belongs to the channel bit
@@ -251,7 +266,10 @@ def measure(
     report["model"] = kind
     report["timing"] = "genie" if genie else "loop"
     report["snr_db"] = snr_db
+    report["ppm"] = config.ppm
     report["seed"] = seed
+    report["start"] = "reset" if from_reset else "mmse"
+    report["adapt"] = (registers or {}).get("ADAPT", C.ADAPT_RESET)
     report["seconds"] = time.time() - started
     return report
 
@@ -262,16 +280,39 @@ def main(argv=None):
     parser.add_argument("--bits", type=int, default=1_000_000)
     parser.add_argument("--snr", type=float, default=20.0)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ppm", type=int, default=0, help="channel rate offset")
     parser.add_argument(
         "--genie",
         action="store_true",
         help="hold the DCO at the bit rate, samples at the bit centres",
     )
+    parser.add_argument(
+        "--from-reset",
+        action="store_true",
+        help="start the equalizer from the reset coefficients instead of the MMSE set",
+    )
+    parser.add_argument(
+        "--adapt",
+        type=lambda text: int(text, 0),
+        default=C.ADAPT_RESET,
+        help="ADAPT register value (default: reset value, both loops on)",
+    )
     args = parser.parse_args(argv)
-    report = measure(args.model, args.bits, args.snr, args.seed, genie=args.genie)
+    report = measure(
+        args.model,
+        args.bits,
+        args.snr,
+        args.seed,
+        channel_config=ChannelConfig(ppm=args.ppm),
+        registers={"ADAPT": args.adapt},
+        genie=args.genie,
+        from_reset=args.from_reset,
+    )
     for key in PRINTED:
         value = report[key]
-        if key == "ber":
+        if key == "adapt":
+            text = "0x%03X" % value
+        elif key == "ber":
             text = "%.3e" % value
         elif isinstance(value, float):
             text = "%.4f" % value

@@ -64,3 +64,57 @@ class Equalizer:
             y[start:stop] = fir(self.history, samples, self.live).reshape(-1, C.NLANE)
             self.history = np.concatenate([self.history, samples])[-(C.NTAP - 1):]
         return y
+
+
+# DELAYED BLOCK LMS
+def saturate(value, width):
+    limit = 1 << (width - 1)
+    return np.clip(value, -limit, limit - 1)
+
+
+def quantize_error(error):
+    """5-bit LMS error in units of four codes, rounded half up."""
+    return np.clip((np.asarray(error, dtype=np.int64) + 2) >> 2, C.LMS_Q_MIN, C.LMS_Q_MAX)
+
+
+def windows(flat, words):
+    """Filter windows x[4n+j-i] of a block of words, shape (words, 4, 11).
+
+    flat holds the samples from NTAP - 1 samples before the block on.
+    """
+    base = C.NTAP - 1
+    lane = np.arange(C.NLANE)[None, :, None]
+    tap = np.arange(C.NTAP)[None, None, :]
+    word = np.arange(words)[:, None, None]
+    return flat[base + C.NLANE * word + lane - tap]
+
+
+def gradient(q, window, defect=None):
+    """g_i(m) of each word, the sum over lanes of q(4m+j)·x(4m+j-i), zero on defect words."""
+    g = np.einsum("mj,mji->mi", np.asarray(q, dtype=np.int64), window)
+    if defect is not None:
+        g[np.asarray(defect, dtype=bool)] = 0
+    return g
+
+
+def lms_step(g, mu):
+    """Accumulator step u_i for the live MU."""
+    g = np.asarray(g, dtype=np.int64)
+    if mu <= 7:
+        return g << (7 - mu)
+    return (g + (1 << (mu - 8))) >> (mu - 7)
+
+
+def load_accumulators(coef):
+    return coef_signed(coef) << C.LMS_ACC_SHIFT
+
+
+def live_coefficients(acc):
+    rounding = 1 << (C.LMS_ACC_SHIFT - 1)
+    return saturate((np.asarray(acc, dtype=np.int64) + rounding) >> C.LMS_ACC_SHIFT, C.COEF_W)
+
+
+def fir_words(window, coef):
+    """Equalized words with one coefficient set per word, coef (words, 11)."""
+    acc = np.einsum("nji,ni->nj", window, np.asarray(coef, dtype=np.int64))
+    return np.clip((acc + 64) >> C.COEF_FRAC, -128, 127)

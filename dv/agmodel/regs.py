@@ -8,10 +8,11 @@ _STATUS = {
     "COMMIT_STATUS",
     "COMMIT_WORD",
     "WORD_COUNT",
+    "LOCK_WORDS",
     "STATUS",
-    "CNT_DROP",
-    "CNT_DEFECT",
-    "CNT_REPAIR",
+    "QUAL_SUM",
+    "QUAL_COUNT",
+    "SNAP_STATUS",
 }
 _STATIC_MASK = {
     "TARGET": 0xFFFFF,
@@ -25,12 +26,15 @@ _STATIC_MASK = {
     "NCO_INIT": 0xFFFF,
     "NCO_MAX": 0xFFFF,
     "PREFILTER": 0x1,
+    "QUAL_WINDOW": 0x1F,
 }
 _COEF_MASK = (1 << C.COEF_W) - 1
 _LEVEL_MASK = (1 << C.LEVEL_W) - 1
 _LOOP_GAIN_MASK = 0xFFFFFF
 _ADAPT_MASK = 0x3FF
-_NIRQ = 5
+_IRQ_MASK = (1 << C.NIRQ) - 1
+_CLEAR_MASK = (1 << len(C.COUNTERS)) - 1
+_WORD_MASK = 0xFFFFFFFF
 
 STATIC_RESET = {
     "TARGET": C.TARGET_RESET,
@@ -44,13 +48,21 @@ STATIC_RESET = {
     "NCO_INIT": C.NCO_INIT_RESET,
     "NCO_MAX": C.NCO_MAX_RESET,
     "PREFILTER": C.PREFILTER_RESET,
+    "QUAL_WINDOW": C.QUAL_WINDOW_RESET,
 }
 
 _NAME_OF = {address: name for name, address in C.REG.items()}
-for _i in range(C.NTAP):
-    _NAME_OF[C.REG["COEF0"] + 4 * _i] = "COEF%d" % _i
-for _i in range(C.NLEVEL):
-    _NAME_OF[C.REG["LEVEL0"] + 4 * _i] = "LEVEL%d" % _i
+for _prefix, _count in C.REG_ARRAY.items():
+    for _i in range(_count):
+        _NAME_OF[C.REG[_prefix + "0"] + 4 * _i] = "%s%d" % (_prefix, _i)
+
+# Snapshot copy by register name
+SNAP_NAMES = (
+    ["SNAP_COEF%d" % i for i in range(C.NTAP)]
+    + ["SNAP_LEVEL%d" % i for i in range(C.NLEVEL)]
+    + ["SNAP_WORD", "SNAP_DCO", "SNAP_INTEG", "SNAP_LOCK"]
+    + ["SNAP_" + name for name in C.SNAP_SCALARS]
+)
 
 
 def register_name(address):
@@ -86,6 +98,23 @@ def copy_groups(source, target, mask):
             target[key] = list(value) if isinstance(value, list) else value
 
 
+def snapshot_copy(word, coef, levels, dco, integrator, lock, scalars):
+    """Readable copy of one snapshot. lock is (FREQ_LOCK, PHASE_LOCK, DEFECT),
+    scalars the values of C.SNAP_SCALARS in order."""
+    copy = {}
+    for i, value in enumerate(coef):
+        copy["SNAP_COEF%d" % i] = int(value) & _COEF_MASK
+    for i, value in enumerate(levels):
+        copy["SNAP_LEVEL%d" % i] = int(value) & _LEVEL_MASK
+    copy["SNAP_WORD"] = int(word) & _WORD_MASK
+    copy["SNAP_DCO"] = int(dco) & ((1 << C.DCO_W) - 1)
+    copy["SNAP_INTEG"] = int(integrator) & _WORD_MASK
+    copy["SNAP_LOCK"] = sum((int(bit) & 1) << i for i, bit in enumerate(lock))
+    for name, value in zip(C.SNAP_SCALARS, scalars):
+        copy["SNAP_" + name] = int(value) & _WORD_MASK
+    return copy
+
+
 class Registers:
     """APB-visible registers of the core domain.
 
@@ -112,12 +141,23 @@ class Registers:
         self.freq_lock = 0
         self.phase_lock = 0
         self.defect = 0
+        self.phase_seen = 0  # flags at the edge before, for the interrupts
+        self.defect_seen = 0
         self.sticky = 0
         self.int_status = 0
         self.int_enable = 0
-        self.cnt_drop = 0
-        self.cnt_defect = 0
-        self.cnt_repair = 0
+        self.counters = dict.fromkeys(C.COUNTERS, 0)
+        self.lock_words = 0
+        self.lock_words_set = 0
+        self.qual_sum = 0
+        self.qual_count = 0
+        self.qual_total = 0  # window in progress
+        self.qual_words = 0
+        self.snap_busy = 0
+        self.snap_valid = 0
+        self.snap_seq = 0
+        self.snap_request = 0
+        self.snap = dict.fromkeys(SNAP_NAMES, 0)
         self.core_ready = 1
 
     # APB ACCESS
@@ -137,7 +177,7 @@ class Registers:
             return self.variant | (C.NLANE << 8) | (C.NTAP << 12) | (C.NLEVEL << 20)
         if name == "CTRL":
             return self.enable
-        if name in ("COMMIT", "CNT_CLEAR"):
+        if name in ("COMMIT", "CNT_CLEAR", "SNAP_CTRL"):
             return 0
         if name == "COMMIT_STATUS":
             return self.pending | (self.commit_mask << 4)
@@ -145,6 +185,8 @@ class Registers:
             return self.commit_word
         if name == "WORD_COUNT":
             return self.word_count
+        if name == "LOCK_WORDS":
+            return self.lock_words
         if name == "STATUS":
             return (
                 (self.freq_lock << C.ST_FREQ_LOCK)
@@ -158,12 +200,20 @@ class Registers:
             return self.int_status
         if name == "INT_ENABLE":
             return self.int_enable
-        if name == "CNT_DROP":
-            return self.cnt_drop
-        if name == "CNT_DEFECT":
-            return self.cnt_defect
-        if name == "CNT_REPAIR":
-            return self.cnt_repair
+        if name in self.counters:
+            return self.counters[name]
+        if name == "QUAL_SUM":
+            return self.qual_sum
+        if name == "QUAL_COUNT":
+            return self.qual_count
+        if name == "SNAP_STATUS":
+            return (
+                (self.snap_busy << C.SS_BUSY)
+                | (self.snap_valid << C.SS_VALID)
+                | (self.snap_seq << C.SS_SEQ)
+            )
+        if name in self.snap:
+            return self.snap[name]
         if name in self.static:
             return self.static[name]
         if name.startswith("COEF"):
@@ -181,7 +231,7 @@ class Registers:
         name = register_name(address)
         if name is None or address & 3 or not self.core_ready:
             return 1
-        if name in _STATUS:
+        if name in _STATUS or name in self.snap:
             return 1
         bytes_mask = strobe_mask(strobe)
 
@@ -220,17 +270,26 @@ class Registers:
             if strobe & 1:
                 self.commit(value & 0xF)
             return 0
+        if name == "SNAP_CTRL":
+            if self.snap_busy:
+                return 1
+            if merged(0, 1 << C.SNAP_TAKE):
+                self.take_snapshot()
+            return 0
         if name == "STICKY":
             self.sticky &= ~merged(0, 0x3)
             return 0
         if name == "INT_STATUS":
-            self.int_status &= ~merged(0, (1 << _NIRQ) - 1)
+            self.int_status &= ~merged(0, _IRQ_MASK)
             return 0
         if name == "INT_ENABLE":
-            self.int_enable = merged(self.int_enable, (1 << _NIRQ) - 1)
+            self.int_enable = merged(self.int_enable, _IRQ_MASK)
             return 0
         if name == "CNT_CLEAR":
-            self.clear_counters(merged(0, 0x7))
+            self.clear_counters(merged(0, _CLEAR_MASK))
+            return 0
+        if name in self.counters:
+            self.counters[name] = merged(self.counters[name], _WORD_MASK)
             return 0
         return 1
 
@@ -242,13 +301,23 @@ class Registers:
     def start_run(self):
         self.enable = 1
         self.word_count = 0
+        self.lock_words = 0
+        self.lock_words_set = 0
+        self.qual_count = 0
+        self.qual_total = 0
+        self.qual_words = 0
 
     def stop_run(self):
+        """Clearing edge. The edges after it still compare the flags once."""
         self.enable = 0
         self.marker_request = 0
         if self.pending:
             self.pending = 0
             self.int_status |= 1 << C.IRQ_COMMIT
+        self.snap_busy = 0
+        self.snap_request = 0
+        self.status_edge(0, 0, 0)
+        self.status_edge(0, 0, 0)
 
     def commit(self, mask):
         """COMMIT write. Returns True when a marker is requested."""
@@ -261,15 +330,91 @@ class Registers:
         self.marker_request = 1
         return True
 
+    def take_snapshot(self):
+        """SNAP_CTRL.TAKE. While enabled the data path completes it."""
+        if self.enable:
+            self.snap_busy = 1
+            self.snap_request = 1
+            return
+        self.complete_snapshot(
+            snapshot_copy(
+                self.word_count,
+                self.committed["coef"],
+                self.committed["level"],
+                self.static["DCO_INIT"],
+                self.static["DCO_INIT"] << 16,
+                (self.freq_lock, self.phase_lock, self.defect),
+                self.scalars(),
+            )
+        )
+
+    def scalars(self):
+        """Current values of the scalar part of a snapshot."""
+        values = {"LOCK_WORDS": self.lock_words, "QUAL_SUM": self.qual_sum}
+        values.update(self.counters)
+        return [values[name] for name in C.SNAP_SCALARS]
+
     def clear_counters(self, mask):
-        if (mask >> C.CC_DROP) & 1:
-            self.cnt_drop = 0
-        if (mask >> C.CC_DEFECT) & 1:
-            self.cnt_defect = 0
-        if (mask >> C.CC_REPAIR) & 1:
-            self.cnt_repair = 0
+        for bit, name in enumerate(C.COUNTERS):
+            if (mask >> bit) & 1:
+                self.counters[name] = 0
 
     # EVENTS FROM THE DATA PATH
+    def count(self, name, increment=1):
+        """Saturating counter step. CNT_SAT marks the step that reaches the top."""
+        if not increment:
+            return
+        old = self.counters[name]
+        new = min(old + increment, C.COUNTER_MAX)
+        self.counters[name] = new
+        if new == C.COUNTER_MAX and old != C.COUNTER_MAX:
+            self.int_status |= 1 << C.IRQ_CNT_SAT
+
+    def status_edge(self, defect, freq_lock, phase_lock, word_count=None):
+        """One clk edge of the status flags.
+
+        The interrupts compare the flags of the two edges before this one,
+        and ENABLE as it read before the edge. word_count is WORD_COUNT as
+        it read before the edge.
+        """
+        if self.defect and not self.defect_seen:
+            self.int_status |= 1 << C.IRQ_DEFECT_START
+            self.count("CNT_DEFECT")
+        if self.defect_seen and not self.defect:
+            self.int_status |= 1 << C.IRQ_DEFECT_END
+        if self.phase_lock and not self.phase_seen:
+            self.int_status |= 1 << C.IRQ_LOCK_GAIN
+        if self.phase_seen and not self.phase_lock and self.enable:
+            self.int_status |= 1 << C.IRQ_LOCK_LOSS
+            self.count("CNT_LOCK_LOSS")
+        if self.enable and self.phase_lock and not self.lock_words_set:
+            self.lock_words = self.word_count if word_count is None else word_count
+            self.lock_words_set = 1
+        self.defect_seen = self.defect
+        self.phase_seen = self.phase_lock
+        self.defect = int(defect)
+        self.freq_lock = int(freq_lock)
+        self.phase_lock = int(phase_lock)
+
+    def quality_word(self, power):
+        """E(m) of one non-defect word in word order."""
+        self.qual_total += int(power)
+        self.qual_words += 1
+        if self.qual_words >= 1 << (self.static["QUAL_WINDOW"] & 0x1F):
+            self.qual_sum = min(self.qual_total, C.COUNTER_MAX)
+            self.qual_count = (self.qual_count + 1) & _WORD_MASK
+            self.int_status |= 1 << C.IRQ_QUAL
+            self.qual_total = 0
+            self.qual_words = 0
+
+    def complete_snapshot(self, copy):
+        self.snap = dict(copy)
+        self.snap_busy = 0
+        self.snap_request = 0
+        self.snap_valid = 1
+        self.snap_seq = (self.snap_seq + 1) & 0xFF
+        self.int_status |= 1 << C.IRQ_SNAP
+
     def marker_done(self):
         if self.pending:
             self.pending = 0
@@ -277,12 +422,11 @@ class Registers:
 
     def add_drops(self, count):
         if count:
-            self.cnt_drop = min(self.cnt_drop + count, C.COUNTER_MAX)
+            self.count("CNT_DROP", count)
             self.int_status |= 1 << C.IRQ_DROP
 
     def add_repairs(self, count):
-        if count:
-            self.cnt_repair = min(self.cnt_repair + count, C.COUNTER_MAX)
+        self.count("CNT_REPAIR", count)
 
     def clamp(self, at_min, at_max):
         if at_min:

@@ -60,6 +60,7 @@ push_words(words)
       in variant S)
     - "freq_lock", "phase_lock", "defect": (n,) state after each word
     - "clamp_min", "clamp_max": (n,) clamp flags of each loop step
+    - "sync_miss": (n,) the sync tracker missed a sync in frequency lock
     - "beat_word": (k,) index of the word carried by each beat that
       arrived at ag_out during this call (in variant S beat n is presented
       AG_LAT_S cycles after the edge that captured word n)
@@ -86,6 +87,16 @@ present_sequence(accepted)
     beat.
 registers()
     Values of every register by name, as a read would return them.
+live_coefficients(start=0, stop=None), live_levels(start=0, stop=None)
+    Signed live coefficients c_i(n) (n, 11) that filter word n at the
+    equalizer input, and signed live levels L_l(n) (n, 16) with which word
+    n is detected, row 0 being word start. They cover every pushed word of
+    the current or latest run.
+error_power(start=0, stop=None), word_defect(start=0, stop=None)
+    Per word m, the sum over its four lanes of (y(k) - v(k))^2 against the
+    ideal level of the decided pattern, unquantized, and def(m).
+    error_power covers the words decided so far, 0 to decided_words() - 1,
+    which is every pushed word but the last twelve.
 
 The model predicts variant S. Variant A needs the interpolator and the
 cycle of every valid word, which the notes do not give yet, so
@@ -94,11 +105,26 @@ work in both variants.
 
 The register-visible state after a call is the state at the edge that
 captured the last pushed word: an event of word n that happens at edge
-t(n) + o is counted once word n + o has been pushed (o = 3 for the defect
-state, 7 for the lock flags, 8 for the clamp flags and 26 for repairs and
-commit completion). o is the edge at which the unit's flag changes.
-Events due after the clearing edge are discarded, and the defect and lock
-flags fall at stop_run(), setting their interrupts.
+t(n) + o is counted once word n + o has been pushed (o = 3 for STATUS.DEFECT,
+7 for the lock flags, 8 for the clamp flags and CNT_SYNC_MISS, 26 for
+repairs and commit completion, 28 for the quality window). The interrupts
+of the defect and lock flags, CNT_DEFECT, CNT_LOCK_LOSS and LOCK_WORDS
+follow their flag one edge later. Events due after the edge that follows
+the clearing edge are discarded, and the defect and lock flags fall at
+stop_run(). CNT_DROP counts only the drops of output_cycles() and
+present_sequence().
+
+A SNAP_CTRL write while enabled is performed at the edge of the last pushed
+word w, so its word is w - 3 (the word at the equalizer input in the cycle
+after w), and it completes once word w + 4 has been pushed. Queries by edge
+number, edge e capturing word e of the run:
+
+state_at(edge)
+    Registers as read after that edge, by the names of TRACE_FIELDS, with
+    EVENTS giving the interrupt bits set at the edge. The last 65,536
+    edges of the run are kept.
+snapshot_at(word)
+    The copy that a snapshot of that word holds, by SNAP register name.
 """
 
 from collections import deque
@@ -106,12 +132,10 @@ from collections import deque
 import numpy as np
 
 from . import constants as C
+from .backend import BackEnd
 from .cond import Conditioner, unpack_adc
-from .detector import Detector
-from .equalizer import Equalizer
-from .levels import Levels
 from .output import NrziEncoder, OutputPolicy, pack_tdata, pack_tuser
-from .regs import Registers, register_name
+from .regs import Registers, register_name, snapshot_copy
 from .timing import EDGE_LOCK, EDGE_LOOP, TimingLoop
 
 # EDGE OFFSETS FROM THE CAPTURE EDGE, variant S
@@ -123,6 +147,19 @@ OFFSET_BEAT = C.LAT_S
 # NOLOCK of beat n is the phase lock in the cycle before its presentation
 # edge, which shows word n + 18.
 NOLOCK_WORD = C.LAT_S - 1 - OFFSET_LOCK
+# Counters step one edge after the flag that they count.
+OFFSET_SYNC_MISS = OFFSET_LOCK + 1
+OFFSET_REPAIR = C.LAT_S
+# The notes place the error stage of word m at edge t(m) + 26 and leave the
+# edge that loads QUAL_SUM to the design. The model loads it two edges later.
+OFFSET_QUAL = C.LAT_S + 2
+# A snapshot copies the registers of the cycle in which its word is at the
+# equalizer input and completes once the word has left the equalizer.
+OFFSET_SNAP = C.LAT_COND
+SNAP_DONE = C.LAT_COND + C.LAT_EQ
+TRACE_EDGES = 1 << 16
+# Per-edge register values kept for queries, in this order
+TRACE_FIELDS = C.COUNTERS + ("LOCK_WORDS", "QUAL_SUM", "QUAL_COUNT", "STATUS", "DCO", "INTEG", "EVENTS")
 
 
 class StreamModel:
@@ -148,9 +185,13 @@ class StreamModel:
         self.policy.reset()
         self.arrived = deque()
         self._clear_run()
+        self.back_end = BackEnd(self.regs.committed, self.regs.static["TARGET"])
 
     @staticmethod
     def _address(name):
+        for prefix in ("SNAP_COEF", "SNAP_LEVEL"):
+            if name.startswith(prefix):
+                return C.REG[prefix + "0"] + 4 * int(name[len(prefix) :])
         if name.startswith("COEF") and name != "COEF0":
             return C.REG["COEF0"] + 4 * int(name[4:])
         if name.startswith("LEVEL") and name != "LEVEL0":
@@ -158,8 +199,9 @@ class StreamModel:
         return C.REG[name]
 
     def registers(self):
-        names = list(C.REG) + ["COEF%d" % i for i in range(1, C.NTAP)]
-        names += ["LEVEL%d" % i for i in range(1, C.NLEVEL)]
+        names = list(C.REG)
+        for prefix, count in C.REG_ARRAY.items():
+            names += ["%s%d" % (prefix, i) for i in range(1, count)]
         return {name: self.regs.peek(name) for name in names}
 
     def read(self, address):
@@ -179,7 +221,18 @@ class StreamModel:
             if strobe & 1:
                 self.commit(value & 0xF)
             return 0
-        return self.regs.write(address, value, strobe)
+        error = self.regs.write(address, value, strobe)
+        if not error and self.trace and name in C.COUNTERS + ("CNT_CLEAR",):
+            # The write is performed at the last traced edge.
+            row = list(self.trace[-1])
+            row[: len(C.COUNTERS)] = [self.regs.counters[key] for key in C.COUNTERS]
+            self.trace[-1] = tuple(row)
+        if name == "SNAP_CTRL" and not error and self.regs.snap_request:
+            # Performed at the edge of the last pushed word, where the word
+            # captured three edges earlier reaches the equalizer input.
+            self.snap_word = max(self.words - 1 - OFFSET_SNAP, 0)
+            self.regs.snap_request = 0
+        return error
 
     # RUN CONTROL
     def _clear_run(self):
@@ -188,7 +241,16 @@ class StreamModel:
         self.status_done = {"defect": 0, "lock": 0, "clamp": 0}
         self.history = {
             name: np.zeros(0, dtype=np.int64)
-            for name in ("defect", "freq_lock", "phase_lock", "clamp_min", "clamp_max")
+            for name in (
+                "defect",
+                "freq_lock",
+                "phase_lock",
+                "clamp_min",
+                "clamp_max",
+                "sync_miss",
+                "dco",
+                "integrator",
+            )
         }
         self.history_base = 0
         self.bundles = {
@@ -200,6 +262,11 @@ class StreamModel:
         }
         self.markers = {}
         self.marked_words = []
+        self.edges = 0
+        self.repairs = []
+        self.snap_word = None
+        self.trace = []
+        self.trace_base = 0
 
     def _build_units(self):
         static = self.regs.static
@@ -216,9 +283,7 @@ class StreamModel:
             static["DCO_MAX"],
             static["PREFILTER"],
         )
-        self.equalizer = Equalizer(committed["coef"])
-        self.levels = Levels(committed["level"], static["TARGET"])
-        self.detector = Detector()
+        self.back_end = BackEnd(committed, static["TARGET"])
         self.nrzi = NrziEncoder()
 
     def start_run(self):
@@ -228,14 +293,12 @@ class StreamModel:
 
     def stop_run(self):
         """CTRL.ENABLE cleared, after the word of the clearing edge was pushed."""
+        # The miss of word E - 7 is counted at the edge after the clearing edge E.
+        late = self.edges - OFFSET_SYNC_MISS
+        if self.regs.enable and late >= 0 and self._history("sync_miss", late, late + 1).any():
+            self.regs.count("CNT_SYNC_MISS")
         self.regs.stop_run()
-        if self.regs.defect:
-            self.regs.int_status |= 1 << C.IRQ_DEFECT_END
-        if self.regs.phase_lock:
-            self.regs.int_status |= 1 << C.IRQ_LOCK
-        self.regs.defect = 0
-        self.regs.freq_lock = 0
-        self.regs.phase_lock = 0
+        self.snap_word = None
         self.policy.disable()
 
     def commit(self, mask, word=None, groups=None):
@@ -251,8 +314,7 @@ class StreamModel:
         committed = self.regs.committed
         self.cond.load_committed(committed["loop_gain"])
         self.timing.load_committed(committed["loop_gain"])
-        self.equalizer.load_committed(committed["coef"])
-        self.levels.load_committed(committed["level"])
+        self.back_end.load_committed(committed)
         target = self.words if word is None else int(word)
         if target < self.words:
             raise ValueError("marked word %d already pushed" % target)
@@ -282,14 +344,13 @@ class StreamModel:
 
         cond = self.cond.run(samples, marker, mask)
         timing = self.timing.run(cond["y"], cond["defect"], marker, mask)
-        equalized = self.equalizer.run(cond["y"], marker, mask)
-        levels = self.levels.run(nwords, marker, mask)
-        bundles = self.detector.run(equalized, levels, cond["defect"], marker)
+        bundles = self.back_end.run(cond["y"], cond["defect"], marker, mask)
 
         self._append_history(cond["defect"], timing)
         for key in self.bundles:
             source = bundles["bits"] if key == "nrz" else bundles[key]
             self.bundles[key] = np.concatenate([self.bundles[key], source])
+        self.repairs.extend(bundles["repair"].tolist())
         self._apply_status()
 
         out = self._release_beats(self.words - 1 - OFFSET_BEAT)
@@ -300,6 +361,7 @@ class StreamModel:
         out["defect"] = cond["defect"].astype(np.int64)
         out["clamp_min"] = timing["clamp_min"]
         out["clamp_max"] = timing["clamp_max"]
+        out["sync_miss"] = timing["sync_miss"]
         return out
 
     def push_words_lists(self, words):
@@ -318,6 +380,9 @@ class StreamModel:
             "phase_lock": timing["phase_lock"],
             "clamp_min": timing["clamp_min"],
             "clamp_max": timing["clamp_max"],
+            "sync_miss": timing["sync_miss"],
+            "dco": timing["dco"],
+            "integrator": timing["integrator"],
         }
         for key, value in new.items():
             self.history[key] = np.concatenate([self.history[key], value])
@@ -330,31 +395,8 @@ class StreamModel:
         """Status, sticky and interrupt events that are due."""
         regs = self.regs
 
-        # Defect state, from edge t(n) + 3
-        start = self.status_done["defect"]
-        stop = max(self.words - OFFSET_DEFECT, start)
-        if stop > start:
-            state = np.concatenate([[regs.defect], self._history("defect", start, stop)])
-            rising = int(((state[1:] == 1) & (state[:-1] == 0)).sum())
-            falling = int(((state[1:] == 0) & (state[:-1] == 1)).sum())
-            if rising:
-                regs.cnt_defect = min(regs.cnt_defect + rising, C.COUNTER_MAX)
-                regs.int_status |= 1 << C.IRQ_DEFECT_START
-            if falling:
-                regs.int_status |= 1 << C.IRQ_DEFECT_END
-            regs.defect = int(state[-1])
-            self.status_done["defect"] = stop
-
-        # Lock flags, from edge t(n) + 7
-        start = self.status_done["lock"]
-        stop = max(self.words - OFFSET_LOCK, start)
-        if stop > start:
-            phase = np.concatenate([[regs.phase_lock], self._history("phase_lock", start, stop)])
-            if (phase[1:] != phase[:-1]).any():
-                regs.int_status |= 1 << C.IRQ_LOCK
-            regs.phase_lock = int(phase[-1])
-            regs.freq_lock = int(self._history("freq_lock", stop - 1, stop)[0])
-            self.status_done["lock"] = stop
+        # Status flags, counters, quality and snapshot, edge by edge
+        self._status_edges()
 
         # Clamp flags, from edge t(n) + 8
         start = self.status_done["clamp"]
@@ -376,6 +418,96 @@ class StreamModel:
             for key in self.history:
                 self.history[key] = self.history[key][drop:]
             self.history_base = keep_from
+
+    def _status_edges(self):
+        """Edges up to the capture of the last pushed word. Edge e captures word e."""
+        regs = self.regs
+        first = self.edges
+        stop = self.words
+        if stop <= first:
+            return
+        base = max(first - OFFSET_SYNC_MISS, 0)
+        defect = self._history("defect", base, stop).tolist()
+        freq = self._history("freq_lock", base, stop).tolist()
+        phase = self._history("phase_lock", base, stop).tolist()
+        miss = self._history("sync_miss", base, stop).tolist()
+        dco = self._history("dco", base, stop).tolist()
+        integrator = self._history("integrator", base, stop).tolist()
+        qual_first = max(first - OFFSET_QUAL, 0)
+        qual_stop = max(stop - OFFSET_QUAL, 0)
+        power = self.back_end.error_power(qual_first, qual_stop).tolist()
+        power_defect = self.back_end.word_defect(qual_first, qual_stop).tolist()
+        dco_init = regs.static["DCO_INIT"]
+
+        for edge in range(first, stop):
+            before = regs.int_status
+            regs.int_status = 0
+
+            word = edge - OFFSET_DEFECT
+            flags = [defect[word - base] if word >= 0 else 0, 0, 0]
+            word = edge - OFFSET_LOCK
+            if word >= 0:
+                flags[1] = freq[word - base]
+                flags[2] = phase[word - base]
+            regs.status_edge(flags[0], flags[1], flags[2], word_count=edge)
+
+            word = edge - OFFSET_SYNC_MISS
+            if word >= 0 and miss[word - base]:
+                regs.count("CNT_SYNC_MISS")
+            word = edge - OFFSET_REPAIR
+            if word >= 0 and self.repairs[word]:
+                regs.count("CNT_REPAIR")
+            word = edge - OFFSET_QUAL
+            if word >= 0 and not power_defect[word - qual_first]:
+                regs.quality_word(power[word - qual_first])
+
+            if self.snap_word is not None and edge == self.snap_word + SNAP_DONE:
+                regs.complete_snapshot(self.snapshot_at(self.snap_word))
+                self.snap_word = None
+
+            word = edge - OFFSET_DCO
+            self.trace.append(
+                tuple(regs.counters[name] for name in C.COUNTERS)
+                + (
+                    regs.lock_words,
+                    regs.qual_sum,
+                    regs.qual_count,
+                    regs.freq_lock | (regs.phase_lock << 1) | (regs.defect << 2),
+                    dco[word - base] if word >= 0 else dco_init,
+                    integrator[word - base] if word >= 0 else dco_init << 16,
+                    regs.int_status,
+                )
+            )
+            regs.int_status |= before
+
+        self.edges = stop
+        if len(self.trace) > TRACE_EDGES + 4096:
+            drop = len(self.trace) - TRACE_EDGES
+            del self.trace[:drop]
+            self.trace_base += drop
+        self.status_done["defect"] = max(stop - OFFSET_SYNC_MISS, 0)
+        self.status_done["lock"] = self.status_done["defect"]
+
+    # QUERIES BY EDGE AND WORD
+    def state_at(self, edge):
+        """Register values as read in the cycle after edge (edge e captures
+        word e of the run), by TRACE_FIELDS name. EVENTS holds the interrupt
+        bits set at that edge. CNT_DROP is not modelled here."""
+        index = edge - self.trace_base
+        if edge < 0 or index < 0 or index >= len(self.trace):
+            return None
+        return dict(zip(TRACE_FIELDS, self.trace[index]))
+
+    def snapshot_at(self, word):
+        """Copy that a snapshot of word n holds, by SNAP register name."""
+        state = self.state_at(word + OFFSET_SNAP)
+        if state is None:
+            return None
+        coef = self.back_end.live_coefficients(word, word + 1)[0]
+        levels = self.back_end.live_levels(word, word + 1)[0]
+        lock = [(state["STATUS"] >> bit) & 1 for bit in range(3)]
+        scalars = [state[name] for name in C.SNAP_SCALARS]
+        return snapshot_copy(word, coef, levels, state["DCO"], state["INTEG"], lock, scalars)
 
     def _empty_beats(self):
         return {
@@ -401,8 +533,6 @@ class StreamModel:
         tdata = pack_tdata(nrzi)
         tuser = pack_tuser(taken["defect"], nolock, taken["marker"])
         self.beats_out = int(words[-1]) + 1
-        repairs = int(taken["repair"].sum())
-        self.regs.add_repairs(repairs)
         if taken["marker"].any():
             self.regs.marker_done()
         if self.keep_beats:
@@ -415,6 +545,27 @@ class StreamModel:
             "nrz": taken["nrz"],
             "repair": taken["repair"],
         }
+
+    # ADAPTATION RECORDS
+    def live_coefficients(self, start=0, stop=None):
+        """(n, 11) live coefficients c_i(n) that filter words start to stop - 1."""
+        return self.back_end.live_coefficients(start, stop)
+
+    def live_levels(self, start=0, stop=None):
+        """(n, 16) live levels L_l(n) with which words start to stop - 1 are detected."""
+        return self.back_end.live_levels(start, stop)
+
+    def error_power(self, start=0, stop=None):
+        """(n,) sum over the lanes of (y - v)^2 of the decided words from start on."""
+        return self.back_end.error_power(start, stop)
+
+    def word_defect(self, start=0, stop=None):
+        """(n,) defect flag of the pushed words from start on."""
+        return self.back_end.word_defect(start, stop)
+
+    def decided_words(self):
+        """Words whose decisions have reached the adaptation, 0 to n - 1."""
+        return self.back_end.decided
 
     # OUTPUT POLICY
     def output_cycles(self, tready, arrive=None):

@@ -147,6 +147,7 @@ class TimingLoop:
         self.bad = 0
         self.flock = 0
         self.plock = 0
+        self.flywheel = 0
 
         # Loop filter and event steps
         self.integrator = self.dco_init * 65536
@@ -178,6 +179,7 @@ class TimingLoop:
         t = self.tsync + 32 - self.adj
         self.adj = 0
         self.altpos = min(self.altpos + 32, 32767)
+        self.flywheel = 0
         event = None
 
         # First reference
@@ -218,6 +220,7 @@ class TimingLoop:
             if flock_before:
                 self.tsync = t - FRAME
                 self.miss = min(self.miss + 1, 15)
+                self.flywheel = 1
             elif self.altok:
                 self.tsync = self.altpos - FRAME
             else:
@@ -316,6 +319,8 @@ class TimingLoop:
             "phase_error": phase_error,
             "candidate": candidate,
             "event": event,
+            "sync_miss": self.flywheel,
+            "integrator": self.integrator,
         }
 
     def run(self, x, defect=None, marker=None, mask=None):
@@ -325,7 +330,16 @@ class TimingLoop:
         defect = np.zeros(nwords, dtype=np.uint8) if defect is None else np.asarray(defect)
         marker = np.zeros(nwords, dtype=np.uint8) if marker is None else np.asarray(marker)
         masks = np.broadcast_to(np.asarray(0 if mask is None else mask), (nwords,))
-        names = ("dco", "freq_lock", "phase_lock", "clamp_min", "clamp_max", "phase_error")
+        names = (
+            "dco",
+            "freq_lock",
+            "phase_lock",
+            "clamp_min",
+            "clamp_max",
+            "phase_error",
+            "sync_miss",
+            "integrator",
+        )
         out = {name: np.zeros(nwords, dtype=np.int64) for name in names}
         rows = x.tolist()
         for n in range(nwords):

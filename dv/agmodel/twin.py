@@ -98,12 +98,15 @@ def guard(raw):
 
 
 class Twin:
-    """Conditioning, timing loop, FIR, ideal levels and Viterbi in real arithmetic.
+    """Conditioning, timing loop, FIR, levels and Viterbi in real arithmetic.
 
     push_words() takes the ADC sample words of a run in order and returns the
     real-valued DCO word of each, to be applied DCO_LATENCY edges after the
     word's capture edge. output() runs the equalizer and detector over the
-    conditioned words of the run.
+    conditioned words of the run, adapting the coefficients and levels as
+    the ADAPT value given with the registers says (the reset value by
+    default). The coefficients start from those given, the levels from the
+    ideal levels of the target.
     """
 
     dco_latency = DCO_LATENCY
@@ -111,8 +114,10 @@ class Twin:
     def __init__(self, coefficients, registers=None):
         values = dict(STATIC_RESET)
         values["LOOP_GAIN"] = C.LOOP_GAIN_RESET
+        values["ADAPT"] = C.ADAPT_RESET
         values.update(registers or {})
         self.coefficients = np.asarray(coefficients, dtype=float)
+        self.adapt = values["ADAPT"]
         self.loop_gain = values["LOOP_GAIN"]
         self.defect_level = values["DEFECT_LEVEL"]
         self.defect_time = values["DEFECT_TIME"]
@@ -399,9 +404,126 @@ class Twin:
 
     def output(self):
         """(index of the first bit, NRZI bits), bit 4n + j from word n."""
-        nrz = Detector().run(self.equalized(), self.levels())
+        adapting = _field(self.adapt, C.AD_LMS_EN, 1) or _field(self.adapt, C.AD_LVL_EN, 1)
+        if adapting:
+            loop = AdaptiveLoop(self.coefficients, self.levels(), self.adapt, self.target)
+            nrz = loop.run(np.asarray(self.conditioned, dtype=float), np.asarray(self.defects))
+            self.trace = loop.trace
+        else:
+            nrz = Detector().run(self.equalized(), self.levels())
+            self.trace = None
         nrzi = nrz ^ np.concatenate([[0], nrz[:-1]]).astype(np.uint8)
         return 0, nrzi
 
     def lock_trace(self):
         return np.array(self.locks, dtype=np.int64)
+
+
+# ADAPTATION
+class AdaptiveLoop:
+    """Equalizer, levels and detector closed through the detector's own decisions.
+
+    The delayed block LMS and the level update run as in the bit-exact
+    model, with the same delays and gains, but in real arithmetic: no error
+    quantizer, no rounding of the coefficients or levels, no saturation.
+    """
+
+    def __init__(self, coefficients, levels, adapt, target=C.TARGET_RESET):
+        self.coefficients = np.asarray(coefficients, dtype=float).copy()
+        self.levels = np.asarray(levels, dtype=float).copy()
+        self.ideal = np.array(C.ideal_levels(target), dtype=float)
+        self.mu = 2.0 ** -(18 + _field(adapt, C.AD_MU))
+        self.level_gain = 2.0 ** -_field(adapt, C.AD_LVL)
+        self.lms_en = _field(adapt, C.AD_LMS_EN, 1)
+        self.lvl_en = _field(adapt, C.AD_LVL_EN, 1)
+        self.detector = Detector()
+        self.pattern_level = np.full(32, -1, dtype=np.int64)
+        self.pattern_level[list(C.LEVEL_PATTERN)] = np.arange(C.NLEVEL)
+
+    def run(self, x, defect):
+        """Guarded NRZ decisions of words 0 to n - 13 of the conditioned words x (n, 4)."""
+        x = np.asarray(x, dtype=float).reshape(-1, C.NLANE)
+        words = x.shape[0]
+        flat = np.concatenate([np.zeros(C.NTAP - 1), x.reshape(-1)])
+        window = (C.NTAP - 1) + np.arange(C.NLANE)[:, None] - np.arange(C.NTAP)[None, :]
+        det = self.detector
+        rows = np.arange(C.NSTATE)
+        padded = np.full((C.NSTATE, det.width), np.inf)
+        metric = np.zeros(C.NSTATE)
+        survivor = det.state_values.copy()
+
+        raw = np.zeros(4 * words + 4, dtype=np.uint8)
+        decided = np.zeros(4 * words + 4, dtype=np.uint8)  # a'(k) at k + 4, zeros before the run
+        y_all = np.zeros((words, C.NLANE))
+        gradient = np.zeros((words, C.NTAP))
+        level_index = np.zeros((words, C.NLANE), dtype=np.int64)
+        coef_trace = np.zeros((words, C.NTAP))
+        level_trace = np.zeros((words, C.NLEVEL))
+        power = np.zeros(words)
+        raw_count = 0
+        guarded = 0
+        previous = 0
+        bundles = 0
+
+        for n in range(words):
+            # updates due at this word
+            source = n - C.LMS_DELAY
+            if self.lms_en and source >= 0:
+                self.coefficients -= self.mu * gradient[source]
+            source = n - C.LVL_DELAY
+            if self.lvl_en and source >= 0 and not defect[source]:
+                old = self.levels.copy()
+                for j in range(C.NLANE):
+                    level = level_index[source, j]
+                    self.levels[level] += self.level_gain * (y_all[source, j] - old[level])
+            coef_trace[n] = self.coefficients
+            level_trace[n] = self.levels
+
+            # filter and ACS
+            samples = flat[4 * n + window]
+            y = samples @ self.coefficients
+            y_all[n] = y
+            expected = self.levels[det.path_levels]
+            branch = np.abs(y[None, :] - expected).sum(axis=1)
+            padded[det.destination, det.candidate] = metric[det.source] + branch
+            winner = np.argmin(padded, axis=1)
+            metric = padded[rows, winner]
+            metric -= metric.min()
+            chosen = det.source[det.first_path + winner]
+            survivor = ((survivor[chosen] << 4) & SURVIVOR_MASK) | det.state_values
+            if n >= DECISION_DELAY:
+                column = int(survivor[int(np.argmin(metric))]) >> (SURVIVOR_BITS - 4)
+                for j in range(4):
+                    raw[raw_count + j] = (column >> (3 - j)) & 1
+                raw_count += 4
+
+            # run-length guard, one bit of look-ahead
+            while guarded + 1 < raw_count:
+                bit = int(raw[guarded])
+                if bit != previous and raw[guarded + 1] != bit:
+                    bit = previous
+                decided[guarded + 4] = bit
+                previous = bit
+                guarded += 1
+
+            # errors and gradients of the words just decided
+            while 4 * (bundles + 1) <= guarded:
+                m = bundles
+                a = decided[4 * m : 4 * m + 8].astype(np.int64)
+                pattern = sum(a[4 - age : 8 - age] << age for age in range(5))
+                index = self.pattern_level[pattern]
+                if (index < 0).any():
+                    raise ValueError("isolated bit in the decisions of word %d" % m)
+                error = y_all[m] - self.ideal[index]
+                level_index[m] = index
+                power[m] = float(error @ error)
+                if not defect[m]:
+                    gradient[m] = error @ flat[4 * m + window]
+                bundles += 1
+
+        self.trace = {
+            "coefficients": coef_trace,
+            "levels": level_trace,
+            "error_power": power[:bundles],
+        }
+        return decided[4 : 4 + 4 * max(words - DECISION_DELAY - 1, 0)]

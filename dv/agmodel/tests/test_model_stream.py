@@ -8,6 +8,7 @@ from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
 from test_model_helpers import pr_levels, rll_bits
 
 DOUBLE = 256  # coefficient 2.0, so half-scale samples meet the ideal levels
+FIXED = C.ADAPT_RESET & ~((1 << C.AD_LMS_EN) | (1 << C.AD_LVL_EN))
 
 
 def _pr_words(nwords, seed):
@@ -99,8 +100,9 @@ def test_dco_holds_without_crossings():
 
 # COMMIT
 def test_commit_marks_word_and_switches_levels():
+    # Both loops off: they would chase the negated levels
     bits, words = _pr_words(400, 5)
-    model = StreamModel({"COEF5": DOUBLE})
+    model = StreamModel({"COEF5": DOUBLE, "ADAPT": FIXED})
     model.start_run()
     _push(model, words[:100], 100)
     # Negated levels: every decision from the marked word on is inverted
@@ -181,7 +183,7 @@ def test_register_reset_values():
     assert registers["COEF5"] == 128 and registers["COEF0"] == 0
     assert registers["LEVEL0"] == 0xC0 and registers["LEVEL15"] == 64
     assert registers["LOOP_GAIN"] == 0xCA8743
-    assert registers["ADAPT"] == 0x06A
+    assert registers["ADAPT"] == 0x362
     assert registers["LOCK_CFG"] == 0x6F875440
     assert registers["LOCK_TIME"] == 0x00000331
     assert StreamModel({"variant": 1}).registers()["HWCFG"] & 1 == 1
@@ -212,8 +214,8 @@ def test_w1c_and_interrupt_enable():
     model = StreamModel()
     model.commit(0)
     assert model.regs.irq == 0
-    model.write(C.REG["INT_ENABLE"], 0xFF)
-    assert model.registers()["INT_ENABLE"] == 0x1F
+    model.write(C.REG["INT_ENABLE"], 0xFFFF)
+    assert model.registers()["INT_ENABLE"] == 0x1FF
     assert model.regs.irq == 1
     model.write(C.REG["INT_STATUS"], 1 << C.IRQ_DROP)
     assert model.regs.irq == 1
