@@ -49,7 +49,8 @@ include syn/syn.mk
 
 # FUNCTIONAL TOP-LEVEL TESTS, the catching test of the top-level mutants
 TB_FUNC_TESTS := e2e_directed e2e_random latency backpressure commit blank asym reset \
-	apb_errors timing_rms
+	apb_errors timing_rms status_counters status_snapshot status_quality status_reset \
+	adapt_commit adapt_restart
 
 .PHONY: test-top-func mutants summary
 

@@ -44,6 +44,10 @@ monitors in a fixed order, so no monitor races the design.
        presented beat and every DCO word, checks the schedule and the gap
        counts, and measures timing error and bit errors against the
        recorded data.
+   * - ``ag_live_checker``
+     - Reads the live coefficients of ``ag_eq`` and the live levels of
+       ``ag_lvl`` through a probe interface, once per word, and compares
+       them with the model and with the committed values.
    * - ``ag_regs_mirror``
      - Shadow bank, committed bank and static registers after every access
        that ended without an error.
@@ -75,6 +79,18 @@ Checks on every test
   ``rst_n``.
 - A free output (no beat held at the edge before) presents the beat of
   every word on its schedule.
+- The live coefficients (``eq_coef_live``) and live levels (``lvl_levels``)
+  of every word of every run equal the model's. The probe shows word *n*
+  at the sample before edge *t(n)* + ``AG_LAT_COND`` + 1 for the
+  coefficients and *t(n)* + ``AG_LAT_COND`` + ``AG_LAT_EQ`` + 1 for the
+  levels, where *t(n)* is the capture edge. Only words whose probe sample
+  comes before the clearing edge are compared.
+- Where no update can have reached a word since its set was loaded (a run
+  start or a marked word with the group bit), the live set also equals
+  the committed values as the testbench wrote them. With the adaptation
+  notes' delays this holds for the first ``D_LMS`` words (28) and ``D_LVL``
+  words (22) after a load, for every word while the loop's enable is
+  clear, and while every source word of an update is a defect word.
 - ``prdata`` is zero on writes and on errors. Every access ends within 400
   ``pclk`` cycles.
 - The bound checkers of ``dv/checkers`` run in every build.
@@ -85,8 +101,10 @@ Tests
 
 Each test is one make target, ``test-NAME``, with a fixed seed.
 ``test-top`` builds once and runs all of them in ``TB_JOBS`` parallel
-jobs (2 by default), each to its end. ``ber`` is separate, and
-``tb-lint`` runs Verilator, slang and Verible on the testbench alone.
+jobs (2 by default), each to its end. ``ber`` and ``ber-fixed`` are
+separate, and ``tb-lint`` runs Verilator, slang and Verible on the
+testbench alone. ADAPT resets with both loops on, so every test adapts
+unless it says otherwise.
 Every run starts the design's registers from random values
 (``+verilator+rand+reset+2``) with a fixed seed.
 
@@ -154,17 +172,92 @@ Every run starts the design's registers from random values
        15000.
    * - ``apb_errors``
      - ID, VERSION and HWCFG, the reset value of every static and shadow
-       register, unmapped and misaligned addresses, writes to
-       status registers, static writes while enabled, accesses while the
-       core is in reset, reads of COMMIT and CNT_CLEAR, and byte strobes.
+       register, unmapped and misaligned addresses (including the gaps of
+       the snapshot copy), writes to status and snapshot registers, static
+       writes while enabled, accesses while the core is in reset, reads of
+       COMMIT, CNT_CLEAR and SNAP_CTRL, counter writes with byte strobes,
+       and byte strobes.
+   * - ``status_counters``
+     - CNT_CLEAR of selected counters, a strobed counter write, COMMIT while
+       disabled. A 7,000-bit blank burst after lock: CNT_DEFECT,
+       CNT_SYNC_MISS, CNT_LOCK_LOSS and CNT_REPAIR against the model in the
+       burst, after the relock and after the run, LOCK_WORDS, and
+       INT_STATUS bits 0, 1, 2 and 5 against the model's events, read once
+       between the loss of lock and the relock so that bit 0 shows no
+       fall. A disable in lock sets no LOCK_LOSS, and a disable in a
+       defect sets DEFECT_END. Counters preset to the top or one below
+       it: CNT_SAT and ``irq`` at the step to the top, none at steps that
+       stay there. CNT_DROP cleared and written while ``tready`` is low,
+       so that the clear or write meets a drop, and written near the top
+       until drops saturate it.
+   * - ``status_snapshot``
+     - TAKE while disabled against the committed sets and the current
+       registers. Under traffic, with the loops off and then adapting,
+       every field of each copy against the model at SNAP_WORD, SNAP_WORD
+       inside the window of its TAKE, SEQ stepping once per snapshot and
+       stable across the reads of a copy, one copy taken in a blank burst. A counter written just before
+       a TAKE, a TAKE just after a COMMIT (the copy holds the committed
+       coefficients from the marked word on), two TAKEs back to back and
+       a TAKE followed by a disable, at a 160 MHz core clock and 1 GHz
+       ``pclk``.
+   * - ``status_quality``
+     - QUAL_WINDOW LOG2 of 4 over a 2,000-bit blank burst and of 8 with
+       both loops adapting: QUAL_COUNT and QUAL_SUM against the model's
+       windows during and after the run, INT_STATUS.QUAL, LOCK_WORDS. At the next run QUAL_COUNT
+       and LOCK_WORDS read zero and QUAL_SUM keeps its value.
+   * - ``status_reset``
+     - The periphery set away from its reset values with a snapshot taken,
+       then ``presetn`` alone with a counter write in flight: the first
+       access after it completes, and the copy, SEQ, QUAL_WINDOW,
+       INT_ENABLE, LOCK_WORDS and the counters are untouched. ``rst_n``
+       alone with a counter write in flight: the first access after it is
+       refused or reads the reset value, and every register of the
+       periphery reads its reset value.
+   * - ``adapt_asym``
+     - The extreme asymmetry of the channel notes and its mirror at 20 dB
+       and 0 ppm, with the MMSE coefficients and the LMS off. Each channel
+       runs first with LEVEL_EN set and then, from the same start, with
+       LEVEL_EN clear. Averaged over the 24,000 bits after an 8,000-bit
+       settling stretch, every live level lies within 4 codes (a quarter
+       of the ideal level spacing) of the true mean equalizer output of
+       its pattern, and every level whose true mean lies more than 4 codes
+       from its ideal value has moved toward it. The true means come from
+       the floating-point twin on the same channel with the same
+       coefficients, paired with the recorded bits. The adapted run must
+       make at most half the bit errors of the fixed-level run, which must
+       make at least 20 errors.
+   * - ``adapt_commit``
+     - With both loops running and random backpressure, a swap of
+       coefficients, levels and ADAPT under traffic, then an extreme set
+       (taps at 511 and -512, levels at -128 and 127, MU 0, LEVEL 0) that
+       keeps the level accumulators saturating, then a swap out of it.
+       Within four tries, the model must show a live level at a limit of
+       its range in each of the eight words before the marked word (at
+       LEVEL 0 a step is the whole error, so only saturation holds it
+       there). A last swap is committed while a
+       2,000-bit blank burst holds the defect state, and the live sets
+       must stay at the committed values while the updates come from
+       defect words.
+   * - ``adapt_restart``
+     - Six runs with both loops adapting: a restart at once after an
+       adapted run, a restart after a COMMIT under traffic, a disable
+       while a COMMIT is pending, a COMMIT of levels and ADAPT while
+       disabled (LMS off in the next run), and ``rst_n`` in the run
+       followed by a run from the reset values. The first words of every
+       run must equal the committed sets as written.
    * - ``ber``
      - Four parallel jobs, each a preamble of 32 frames and then 130
        counted frames (about 250,000 bits), a little over a million bits in
-       all. The model's BER counter aligns each frame on its sync and
-       counts the detected bits, and runs the floating-point twin closed
-       loop on the same channel. The detector's BER must be at most 1.5
+       all, from the reset coefficients and ideal levels with both loops
+       adapting (no MMSE load). The model's BER counter aligns each frame
+       on its sync and counts the detected bits, and runs the
+       floating-point twin closed loop on the same channel from the same
+       start, adapting as well. The detector's BER must be at most 1.5
        times the twin's, and a slip or an unaligned frame fails the run on
        its own.
+   * - ``ber-fixed``
+     - As ``ber`` with the MMSE coefficients committed and ADAPT.LMS_EN
+       and LEVEL_EN clear, in the design and in the twin.
 
 Cover points
 ------------
@@ -206,7 +299,43 @@ Where two outcomes are both legal, either one is enough.
    * - ``apb_read_error``, ``apb_write_error``
      - ``apb_errors``
    * - ``stall_cycle``
-     - ``e2e_random``, ``latency``, ``backpressure``, ``commit``, ``reset``
+     - ``e2e_random``, ``latency``, ``backpressure``, ``commit``, ``reset``,
+       ``adapt_commit``, ``adapt_restart``
+   * - ``live_coefficients_adapted``, ``live_levels_adapted`` (the model's
+       live set differs from the one loaded)
+     - ``e2e_random``, ``commit``, ``asym``, ``reset``, ``adapt_commit``,
+       ``adapt_restart`` (levels only in ``adapt_asym``)
+   * - ``live_run_start`` (first word of a run against the written set)
+     - ``reset``, ``adapt_asym``, ``adapt_restart``
+   * - ``live_commit_word`` (marked word against the written set)
+     - ``commit``, ``adapt_commit``
+   * - ``commit_on_saturated_word``,
+       ``live_coefficients_frozen_by_defect``,
+       ``live_levels_frozen_by_defect``
+     - ``adapt_commit``
+   * - ``irq_bit_0`` to ``irq_bit_6``, ``sync_miss_counted``,
+       ``lock_loss_counted``, ``no_lock_loss_at_disable``,
+       ``defect_end_at_disable``,
+       ``count_at_maximum``, ``clear_during_increments``,
+       ``write_during_increments``
+     - ``status_counters``
+   * - ``lock_words_set``
+     - ``status_counters``, ``status_quality``
+   * - ``snapshot_compared``, ``snapshot_locked``, ``snapshot_lock_words``,
+       ``snapshot_idle``, ``snapshot_in_defect``,
+       ``snapshot_after_counter_write``, ``irq_bit_8``
+     - ``status_snapshot``
+   * - ``snapshot_of_commit_word`` or ``snapshot_after_commit_word``,
+       ``take_refused_while_busy`` or ``take_after_busy``,
+       ``snapshot_abandoned`` or ``snapshot_done_before_disable``
+     - ``status_snapshot`` (either outcome is legal)
+   * - ``quality_sum_compared``, ``quality_over_defect``, ``irq_bit_7``
+     - ``status_quality``
+   * - ``status_after_presetn``, ``status_after_rst_n``,
+       ``first_access_after_presetn_ok``,
+       ``first_status_access_after_rst_n_ok`` or
+       ``first_status_access_after_rst_n_error``
+     - ``status_reset``
 
 ``apb_no_wait_state`` must stay at zero in every test, because the bridge
 always inserts wait states. A test that reaches it fails.
@@ -229,6 +358,30 @@ Decisions
   scenario, searched over 49 positions on the first 512 bits, as a BER
   counter aligns on the data. A slip is any later change of the instant to
   bit mapping.
+- The status tests compare registers with the model's register trace,
+  which gives every register as read after each edge of a run. An APB
+  access is performed at an edge that the testbench knows only to within
+  the access, so a value read under traffic must lie within the model's
+  values over that window, and a counter written under traffic counts
+  from some edge of the write's window. A single-edge meeting (a clear
+  and an increment, a capture and a write) is made certain by stepping
+  the counter at every edge, but which edge it was cannot be seen at the
+  ports, so such a case is checked against the bounds of both windows.
+- The interface does not fix the edge that loads QUAL_SUM after the error
+  stage. The model loads it at edge t(m) + 28 for the last word *m* of a
+  window, and the tests accept a quality result within six edges of it.
+- A snapshot of the marked word of a commit, a TAKE while BUSY and a
+  disable while BUSY need two APB accesses performed within a few ``clk``
+  edges. The tests try them at a slow core clock and a fast ``pclk`` and
+  accept either outcome, each checked for its own consequences.
+- The testbench reads two internal signals, the live coefficients of
+  ``ag_eq`` and the live levels of ``ag_lvl``, through ``ag_probe_if``.
+  Their expected values still come from the model or from the written
+  registers.
+- ``adapt_asym`` takes its target levels from the floating-point twin and
+  the recorded bits, not from the bit-exact model, so the target does not
+  share the arithmetic under test. Its BER margin (half the errors of the
+  fixed-level run) was set before the first run.
 - The lock tests accept at most 5% bit errors after lock. The
   specification gives no figure for so short a stretch. In our first runs
   at 20 dB the floating-point twin made errors at 1% to 3%, and a detector

@@ -13,7 +13,7 @@ _objects = {}
 _next_handle = [1]
 
 # STATIC REGISTERS in the order the testbench sends them, from 0x100 on
-_STATIC_ADDRESSES = [0x100 + 4 * i for i in range(11)]
+_STATIC_ADDRESSES = [0x100 + 4 * i for i in range(12)]
 _COEF0 = 0x200
 _LEVEL0 = 0x240
 _LOOP_GAIN = 0x280
@@ -101,6 +101,23 @@ class _Predictor:
         self.model = stream.StreamModel({"variant": variant})
         self.run = 0
         self.dco_latency = stream.OFFSET_DCO
+        self.live = {}  # run: [first word, blocks of live rows]
+
+    def keep_live(self, first, count):
+        """Live coefficients, live levels and defect flag of pushed words."""
+        model = self.model
+        rows = np.concatenate(
+            [
+                model.live_coefficients(first, first + count),
+                model.live_levels(first, first + count),
+                model.word_defect(first, first + count).reshape(-1, 1),
+            ],
+            axis=1,
+        )
+        if rows.shape[0] != count:
+            raise RuntimeError("model kept %d live rows for %d words" % (rows.shape[0], count))
+        entry = self.live.setdefault(self.run, [first, []])
+        entry[1].append(rows)
 
 
 def model_open(args, text=""):
@@ -124,8 +141,8 @@ def _start_run(predictor, payload):
     if model.regs.enable:
         model.stop_run()
     predictor.run = payload[0]
-    static = payload[1:12]
-    bank = payload[12:]
+    static = payload[1 : 1 + len(_STATIC_ADDRESSES)]
+    bank = payload[1 + len(_STATIC_ADDRESSES) :]
     for address, value in zip(_STATIC_ADDRESSES, static):
         if model.write(address, value):
             raise ValueError("model refused static register %03x" % address)
@@ -159,6 +176,7 @@ def model_feed(args, text=""):
             return
         out = model.push_words(np.asarray(words, dtype=np.int64))
         first = int(out["first_word"])
+        predictor.keep_live(first, len(words))
         for offset, dco in enumerate(np.asarray(out["dco"]).tolist()):
             results.extend((_RESULT_DCO, predictor.run, first + offset, int(dco)))
         _pack_beats(out, predictor.run, results)
@@ -189,17 +207,154 @@ def model_feed(args, text=""):
     return results
 
 
+def model_live(args, text=""):
+    """Handle, run, first word, count. Returns the number of words the model
+    has pushed from the first word on (at most count), then per word the 11
+    live coefficients, the 16 live levels and the defect flag. Rows of
+    earlier runs and of words before the first are released."""
+    handle, run, first, count = args[:4]
+    predictor = _objects[handle]
+    for old in [key for key in predictor.live if key < run]:
+        del predictor.live[old]
+    entry = predictor.live.get(run)
+    if entry is None:
+        return [0]
+    base, blocks = entry
+    if first < base:
+        raise ValueError("live rows of run %d word %d were already released" % (run, first))
+    rows = np.concatenate(blocks)[first - base :]
+    entry[:] = [first, [rows]]
+    rows = rows[:count]
+    return [rows.shape[0]] + rows.reshape(-1).tolist()
+
+
+def model_rails(args, text=""):
+    """Handle, first word and word count of the current run. Returns how
+    many live coefficients and how many live levels sit at a limit of their
+    range in every one of those words."""
+    handle, first, count = args[:3]
+    model = _objects[handle].model
+    coef = model.live_coefficients(first, first + count)
+    levels = model.live_levels(first, first + count)
+    if coef.shape[0] != count or levels.shape[0] != count:
+        raise ValueError("words %d to %d are not in the model's run" % (first, first + count - 1))
+    coef_limit = 1 << 9
+    coef_pinned = ((coef == coef_limit - 1) | (coef == -coef_limit)).all(axis=0)
+    levels_pinned = ((levels == 127) | (levels == -128)).all(axis=0)
+    return [int(coef_pinned.sum()), int(levels_pinned.sum())]
+
+
+def model_status(args, text=""):
+    """Register state of the model's current run. text "snapshot": handle,
+    run, word; returns 1 and the snapshot copy of that word in the order of
+    SNAP_NAMES, or 0. text "counters": handle, run; returns 1 and the
+    counters in CNT_CLEAR bit order. text "trace": handle, run, first edge, last edge
+    (edge e captures word e); returns the row count and per edge the values
+    of TRACE_FIELDS."""
+    handle, run = args[:2]
+    predictor = _objects[handle]
+    model = predictor.model
+    stream = _module("stream")
+    if run != predictor.run:
+        return [0]
+    if text == "snapshot":
+        copy = model.snapshot_at(args[2])
+        if copy is None:
+            return [0]
+        return [1] + [int(copy[name]) for name in _module("regs").SNAP_NAMES]
+    if text == "counters":
+        return [1] + [int(model.regs.counters[name]) for name in _module("constants").COUNTERS]
+    if text == "trace":
+        rows = []
+        for edge in range(args[2], args[3] + 1):
+            state = model.state_at(edge)
+            if state is None:
+                break
+            rows.append([int(state[name]) for name in stream.TRACE_FIELDS])
+        return [len(rows)] + [value for row in rows for value in row]
+    raise ValueError("unknown status query %r" % text)
+
+
+# LEVEL TARGETS
+
+
+def level_means(args, text=""):
+    """Channel handle, first counted bit, ADAPT value, then the 11 committed
+    coefficient fields. Runs the floating-point twin closed loop on the
+    channel with those coefficients, pairs every equalized sample from the
+    first counted bit on with the pattern of the recorded bits, and returns
+    the mean equalized sample of each level in 1/256 code, then the sample
+    count of each level. The bit offset between samples and patterns is the
+    one that leaves the least variance within the patterns."""
+    handle, first_bit, adapt = args[:3]
+    constants = _module("constants")
+    frontend_module = _module("frontend")
+    ber = _module("ber")
+    channel = _objects[handle]
+    coefficients = np.array(
+        [constants.to_signed(value, constants.COEF_W) for value in args[3 : 3 + _NTAP]], dtype=float
+    ) / float(1 << constants.COEF_FRAC)
+
+    runner = ber.TwinRunner(coefficients, {"ADAPT": adapt})
+    frontend = frontend_module.SyncFrontEnd(channel, real=True)
+    runner.start()
+    stop_fs = channel.duration_fs - ber.STOP_MARGIN_BITS * channel.bit_period_fs
+    frontend_module.run_closed_loop(
+        frontend,
+        runner,
+        stop_fs // (4 * 400000),
+        enable_edge=ber.ENABLE_EDGE,
+        latency=runner.latency,
+        stop_fs=stop_fs,
+    )
+    y = np.asarray(runner.model.equalized(), dtype=float).reshape(-1)
+    positions = frontend.sample_positions().reshape(-1)[: y.size]
+    y = y[: positions.size]
+    nearest = np.floor(positions).astype(np.int64)
+    bits = np.asarray(channel.bits, dtype=np.int64)
+    table = np.full(32, -1, dtype=np.int64)
+    for pattern, index in constants.LEVEL_INDEX.items():
+        table[pattern] = index
+
+    margin = 64
+    used = (nearest >= first_bit) & (nearest < bits.size - margin)
+    best = None
+    for shift in range(-margin // 2, margin // 2 + 1):
+        newest = nearest[used] + shift
+        pattern = np.zeros(newest.size, dtype=np.int64)
+        for age in range(5):
+            pattern += bits[newest - age] << age
+        index = table[pattern]
+        if (index < 0).any():
+            continue
+        count = np.bincount(index, minlength=_NLEVEL)
+        total = np.bincount(index, weights=y[used], minlength=_NLEVEL)
+        square = np.bincount(index, weights=y[used] ** 2, minlength=_NLEVEL)
+        spread = float((square - total**2 / np.maximum(count, 1)).sum())
+        if best is None or spread < best[0]:
+            best = (spread, count, total)
+    if best is None:
+        raise RuntimeError("no bit offset pairs the samples with valid patterns")
+    _, count, total = best
+    means = np.rint(256.0 * total / np.maximum(count, 1)).astype(np.int64)
+    return means.tolist() + count.astype(np.int64).tolist()
+
+
 # BER
 
 
-def ber_count(args, text=""):
+def ber_count(args, text="fixed"):
     """Channel handle, preamble frames, counted frames, sample index of the
     first detected bit, first sample at or after the first counted bit,
-    bit count, then the detected NRZI bits. Counts them as the model's BER
-    harness does, runs the floating-point twin on the same channel and
-    returns bits, errors, slips and unaligned frames of both."""
-    handle, preamble, frames, detected_start, first_sample, count = args[:6]
-    detected = np.asarray(args[6 : 6 + count], dtype=np.uint8)
+    ADAPT value of the run, bit count, then the detected NRZI bits. Counts
+    them as the model's BER harness does, runs the floating-point twin on
+    the same channel with the same ADAPT value and returns bits, errors,
+    slips and unaligned frames of both. text "reset" starts the twin from
+    the reset coefficients, "mmse" from the MMSE set."""
+    handle, preamble, frames, detected_start, first_sample, adapt, count = args[:7]
+    if text not in ("reset", "mmse"):
+        raise ValueError("equalizer start is reset or mmse, not %r" % text)
+    detected = np.asarray(args[7 : 7 + count], dtype=np.uint8)
     ber = _module("ber")
     mmse = _module("mmse")
     channel = _objects[handle]
@@ -208,7 +363,9 @@ def ber_count(args, text=""):
     guess = first_sample + mmse.TARGET_DELAY - first_bit
     report = ber.count_errors(detected_start, detected, channel.bits, counted, guess)
 
-    runner, frontend = ber.run_model("twin", channel)
+    runner, frontend = ber.run_model(
+        "twin", channel, registers={"ADAPT": adapt}, from_reset=(text == "reset")
+    )
     twin_start, twin_detected = runner.output()
     positions = frontend.sample_positions().reshape(-1)
     sample = int(np.searchsorted(positions, first_bit))

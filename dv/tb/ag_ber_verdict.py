@@ -4,9 +4,15 @@ import re
 import sys
 
 LIMIT = 1.5  # detector BER against the twin's, from the requirements
+SETUPS = {
+    "adapt": "from the reset coefficients and ideal levels, both loops adapting",
+    "fixed": "MMSE coefficients and ideal levels, both loops off",
+}
 
 
-def main(folder, jobs):
+def main(folder, jobs, mode):
+    name = "ber" if mode == "adapt" else "ber-" + mode
+    print("%s: %s" % (name, SETUPS[mode]))
     bits = errors = slips = unaligned = twin_bits = twin_errors = twin_slips = 0
     for job in range(1, jobs + 1):
         path = "%s/job%d.txt" % (folder, job)
@@ -14,11 +20,11 @@ def main(folder, jobs):
             with open(path) as handle:
                 text = handle.read()
         except OSError:
-            print("FAIL ber: job %d left no result" % job)
+            print("FAIL %s: job %d left no result" % (name, job))
             return 1
         fields = dict(re.findall(r"(\w+) (-?\d+)", text))
         if "twin_bits" not in fields:
-            print("FAIL ber: job %d failed (%s)" % (job, text.strip()))
+            print("FAIL %s: job %d failed (%s)" % (name, job, text.strip()))
             return 1
         bits += int(fields["bits"])
         errors += int(fields["errors"])
@@ -32,17 +38,17 @@ def main(folder, jobs):
     print("detector: %d errors in %d bits (BER %.3g), %d slips" % (errors, bits, ber, slips))
     print("twin: %d errors in %d bits (BER %.3g), %d slips" % (twin_errors, twin_bits, twin_ber, twin_slips))
     if bits < 1000000:
-        print("FAIL ber: only %d bits counted" % bits)
+        print("FAIL %s: only %d bits counted" % (name, bits))
         return 1
     if slips or unaligned:
-        print("FAIL ber: %d bit slips, %d frames unaligned" % (slips, unaligned))
+        print("FAIL %s: %d bit slips, %d frames unaligned" % (name, slips, unaligned))
         return 1
     if ber > LIMIT * twin_ber:
-        print("FAIL ber: BER %.3g above %.1f times the twin's %.3g" % (ber, LIMIT, twin_ber))
+        print("FAIL %s: BER %.3g above %.1f times the twin's %.3g" % (name, ber, LIMIT, twin_ber))
         return 1
-    print("PASS ber")
+    print("PASS %s" % name)
     return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1], int(sys.argv[2])))
+    sys.exit(main(sys.argv[1], int(sys.argv[2]), sys.argv[3] if len(sys.argv) > 3 else "adapt"))

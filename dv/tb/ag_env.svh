@@ -10,6 +10,7 @@ class ag_env;
   ag_scoreboard            scoreboard;
   ag_in_monitor            in_monitor;
   ag_out_monitor           out_monitor;
+  ag_live_checker          live;
   int unsigned             seed;
   string                   test_name;
   longint                  time_limit_fs;
@@ -39,6 +40,9 @@ class ag_env;
     out_monitor.input_monitor = in_monitor;
     frontend.listeners.push_back(in_monitor);
     frontend.listeners.push_back(out_monitor);
+    live = new(scoreboard, regs);
+    scoreboard.live = live;
+    frontend.listeners.push_back(live);
     time_limit_fs = 64'd2_000_000_000;  // 2 us of simulated time unless a test says more
   endfunction
 

@@ -238,22 +238,29 @@ endclass
 // Every port value as it was just before a rising edge of clk, with the
 // timing of the word that this edge captures.
 typedef struct {
-  longint      clock_edge;
-  longint      time_fs;
-  bit          rst_n;
-  bit          adc_en;
-  logic [27:0] adc_data;
-  logic [13:0] dco_word;
-  bit          irq;
-  bit          tvalid;
-  bit          tready;
-  logic [7:0]  tdata;
-  logic [11:0] tuser;
-  longint      word_start_fs;   // first sample instant, from channel edge 0
-  longint      word_period_fs;
-  bit          word_channel;
-  longint      word_cycle;      // cycle of the word from channel edge 0
+  longint       clock_edge;
+  longint       time_fs;
+  bit           rst_n;
+  bit           adc_en;
+  logic [27:0]  adc_data;
+  logic [13:0]  dco_word;
+  bit           irq;
+  bit           tvalid;
+  bit           tready;
+  logic [7:0]   tdata;
+  logic [11:0]  tuser;
+  longint       word_start_fs;   // first sample instant, from channel edge 0
+  longint       word_period_fs;
+  bit           word_channel;
+  longint       word_cycle;      // cycle of the word from channel edge 0
+  logic [109:0] coef_live;       // probe of ag_eq
+  logic [127:0] levels_live;     // probe of ag_lvl
 } ag_edge_t;
+
+// Internal state of the device that the testbench may read
+class ag_probe;
+  static virtual ag_probe_if vif;
+endclass
 
 virtual class ag_edge_listener;
   pure virtual function void on_edge(ag_edge_t sample);
@@ -309,6 +316,9 @@ class ag_frontend;
   function void attach(ag_channel new_channel);
     channel = new_channel;
     channel_first_edge = clock_edge + 1;
+    // The word of the cycle before is still to be driven, and it must not
+    // be read from the new channel at the old channel's position.
+    foreach (cycles[i]) cycles[i].channel = 1'b0;
   endfunction
 
 
@@ -350,6 +360,10 @@ class ag_frontend;
       sample.tready = axis_vif.tready;
       sample.tdata = axis_vif.tdata;
       sample.tuser = axis_vif.tuser;
+      if (ag_probe::vif != null) begin
+        sample.coef_live   = ag_probe::vif.coef_live;
+        sample.levels_live = ag_probe::vif.levels_live;
+      end
       captured = (cycles.size() >= 2) ? cycles[cycles.size()-2] : '{0, 0, 0, 1'b0, 0};
       sample.word_start_fs = captured.start_fs;
       sample.word_period_fs = captured.period_fs;

@@ -30,6 +30,7 @@ class ag_regs_mirror;
     static_value[AG_REG_NCO_INIT] = 32'(AG_NCO_INIT_RESET);
     static_value[AG_REG_NCO_MAX] = 32'(AG_NCO_MAX_RESET);
     static_value[AG_REG_PREFILTER] = 32'(AG_PREFILTER_RESET);
+    static_value[AG_REG_QUAL_WINDOW] = 32'(AG_QUAL_WINDOW_RESET);
     shadow.delete();
     for (int i = 0; i < AG_NTAP; i++)
     shadow[AG_REG_COEF0+4*i] = (i == AG_COEF_CENTER) ? 32'(AG_COEF_CENTER_RESET) : 32'h0;
@@ -53,6 +54,7 @@ class ag_regs_mirror;
       AG_REG_DEFECT_LEVEL: return 32'hFFFF;
       AG_REG_NCO_INIT, AG_REG_NCO_MAX: return 32'hFFFF;
       AG_REG_PREFILTER: return 32'h1;
+      AG_REG_QUAL_WINDOW: return 32'h1F;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -71,20 +73,43 @@ class ag_regs_mirror;
   endfunction
 
   static function bit is_static(int address);
-    return address >= AG_REG_TARGET && address <= AG_REG_PREFILTER;
+    return address >= AG_REG_TARGET && address <= AG_REG_QUAL_WINDOW;
+  endfunction
+
+  static function bit is_snapshot(int address);
+    return (address >= AG_REG_SNAP_COEF0 && address < AG_REG_SNAP_COEF0 + 4 * AG_NTAP) ||
+        (address >= AG_REG_SNAP_LEVEL0 && address <= AG_REG_SNAP_QUAL_SUM);
   endfunction
 
   static function bit is_status(int address);
     return address == AG_REG_ID || address == AG_REG_VERSION || address == AG_REG_HWCFG ||
         address == AG_REG_COMMIT_STATUS || address == AG_REG_COMMIT_WORD ||
-        address == AG_REG_WORD_COUNT || address == AG_REG_STATUS || address == AG_REG_CNT_DROP ||
-        address == AG_REG_CNT_DEFECT || address == AG_REG_CNT_REPAIR;
+        address == AG_REG_WORD_COUNT || address == AG_REG_LOCK_WORDS || address == AG_REG_STATUS ||
+        address == AG_REG_QUAL_SUM || address == AG_REG_QUAL_COUNT ||
+        address == AG_REG_SNAP_STATUS || is_snapshot(address);
+  endfunction
+
+  // counters in the bit order of CNT_CLEAR
+  static function logic [11:0] counter_address(int index);
+    case (index)
+      AG_CC_DROP: return AG_REG_CNT_DROP;
+      AG_CC_DEFECT: return AG_REG_CNT_DEFECT;
+      AG_CC_REPAIR: return AG_REG_CNT_REPAIR;
+      AG_CC_SYNC_MISS: return AG_REG_CNT_SYNC_MISS;
+      default: return AG_REG_CNT_LOCK_LOSS;
+    endcase
+  endfunction
+
+  static function bit is_counter(int address);
+    for (int i = 0; i < AG_NCNT; i++) if (address == int'(counter_address(i))) return 1'b1;
+    return 1'b0;
   endfunction
 
   static function bit is_mapped(int address);
-    return is_shadow(address) || is_static(address) || is_status(address) ||
+    return is_shadow(address) || is_static(address) || is_status(address) || is_counter(address) ||
         address == AG_REG_CTRL || address == AG_REG_COMMIT || address == AG_REG_STICKY ||
-        address == AG_REG_INT_STATUS || address == AG_REG_INT_ENABLE || address == AG_REG_CNT_CLEAR;
+        address == AG_REG_INT_STATUS || address == AG_REG_INT_ENABLE ||
+        address == AG_REG_CNT_CLEAR || address == AG_REG_SNAP_CTRL;
   endfunction
 
   // groups of a commit mask copied from the shadow bank
@@ -106,7 +131,7 @@ class ag_regs_mirror;
   // STATIC CONFIGURATION AND COMMITTED BANK as flat lists for the model
   function ag_vec_t static_list();
     ag_vec_t values;
-    for (int address = AG_REG_TARGET; address <= AG_REG_PREFILTER; address += 4)
+    for (int address = AG_REG_TARGET; address <= AG_REG_QUAL_WINDOW; address += 4)
     values.push_back(longint'(static_value[address]));
     return values;
   endfunction

@@ -30,6 +30,8 @@ typedef struct {
   ag_vec_t payload;
 } ag_item_t;
 
+typedef class ag_live_checker;
+
 // SCOREBOARD
 // Words go to the model in blocks. Presented beats wait until the model
 // has answered for their word, then every field is compared.
@@ -46,6 +48,7 @@ class ag_scoreboard;
 
   ag_regs_mirror regs;
   ag_frontend frontend;
+  ag_live_checker live;
   bit model_enabled;
   bit model_ok;
   longint model_handle;
@@ -287,6 +290,7 @@ class ag_scoreboard;
     bank = regs.bank_list(1'b0);
     foreach (bank[i]) item.payload.push_back(bank[i]);
     items.insert(position, item);
+    if (live != null) live.note_load(commit_block_run, word_index, mask, bank);
     flush();
   endfunction
 
@@ -344,6 +348,7 @@ class ag_scoreboard;
       end
     end
     process_observed();
+    if (live != null) live.compare();
   endfunction
 
   // DCO WORD, shown from the seventh edge after the capture edge. The
@@ -654,5 +659,6 @@ class ag_scoreboard;
     if (model_enabled && !model_ok) error("no comparison against the reference model was possible");
     if (model_enabled && model_ok && observed.size() > 0)
       error($sformatf("%0d beats never got a model answer", observed.size()));
+    if (live != null) live.finish();
   endfunction
 endclass

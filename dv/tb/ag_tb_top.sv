@@ -6,6 +6,7 @@ module ag_tb_top;
   ag_core_if core_if ();
   ag_apb_if apb_if ();
   ag_axis_if axis_if ();
+  ag_probe_if probe_if ();
 
   // DEVICE UNDER TEST
 `ifndef AG_TB_NO_DUT
@@ -35,6 +36,9 @@ module ag_tb_top;
       .m_axis_tuser (axis_if.tuser),
       .irq          (core_if.irq)
   );
+
+  assign probe_if.coef_live   = dut.u_eq.eq_coef_live;
+  assign probe_if.levels_live = dut.u_lvl.lvl_levels;
 `else
   // Front-end build: no device, the DCO word comes from the testbench.
   assign core_if.adc_en = 1'b0;
@@ -46,12 +50,15 @@ module ag_tb_top;
   assign axis_if.tvalid = 1'b0;
   assign axis_if.tdata = '0;
   assign axis_if.tuser = '0;
+  assign probe_if.coef_live = '0;
+  assign probe_if.levels_live = '0;
 `endif
 
   // TEST
   initial begin
     ag_test test;
     int status;
+    ag_probe::vif = probe_if;
     test = ag_test_select::create(core_if, apb_if, axis_if);
     if (test == null) begin
       $display("FAIL %s: unknown test name", ag_test_select::test_name());

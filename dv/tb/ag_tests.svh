@@ -103,7 +103,7 @@ endclass
 class ag_test_e2e_random extends ag_test;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("e2e_random", c, a, x, s);
-    env.required_covers = '{"stall_cycle"};
+    env.required_covers = '{"stall_cycle", "live_coefficients_adapted", "live_levels_adapted"};
   endfunction
 
   virtual task body();
@@ -437,7 +437,10 @@ class ag_test_commit extends ag_test;
         "commit_under_traffic",
         "commit_beat",
         "commit_refused_while_pending",
-        "stall_cycle"
+        "stall_cycle",
+        "live_commit_word",
+        "live_coefficients_adapted",
+        "live_levels_adapted"
     };
   endfunction
 
@@ -698,6 +701,7 @@ class ag_test_asym extends ag_test_lock;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new(c, a, x, s, 1600);
     name = "asym";
+    env.required_covers = '{"locked_beat", "live_coefficients_adapted", "live_levels_adapted"};
   endfunction
 
   virtual task body();
@@ -727,7 +731,10 @@ class ag_test_reset extends ag_test;
         "first_access_after_core_reset_ok|first_access_after_core_reset_error",
         "short_reset_write_ok|short_reset_write_error",
         "apb_abandoned_by_presetn",
-        "stall_cycle"
+        "stall_cycle",
+        "live_run_start",
+        "live_coefficients_adapted",
+        "live_levels_adapted"
     };
   endfunction
 
@@ -741,6 +748,9 @@ class ag_test_reset extends ag_test;
     env.read_check(AG_REG_LOOP_GAIN, 32'(AG_LOOP_GAIN_RESET), what);
     env.read_check(AG_REG_COMMIT_STATUS, 0, what);
     env.read_check(AG_REG_CNT_DROP, 0, what);
+    env.read_check(AG_REG_CNT_SYNC_MISS, 0, what);
+    env.read_check(AG_REG_LOCK_WORDS, 0, what);
+    env.read_check(AG_REG_SNAP_STATUS, 0, what);
     env.read_check(AG_REG_INT_ENABLE, 0, what);
   endtask
 
@@ -911,7 +921,16 @@ class ag_test_apb_errors extends ag_test;
     ag_apb_status_e status;
     logic [31:0] value;
     logic [31:0] unused;
-    logic [11:0] unmapped[6] = '{12'h00C, 12'h024, 12'h060, 12'h12C, 12'h2C0, 12'hFFC};
+    logic [11:0] unmapped[8] = '{
+        12'h00C,
+        12'h028,
+        12'h068,
+        12'h130,
+        12'h2C0,
+        12'h32C,
+        12'h3AC,
+        12'hFFC
+    };
     env.time_limit_fs = 64'd40_000_000_000;
 
     // IDENTIFICATION
@@ -928,6 +947,11 @@ class ag_test_apb_errors extends ag_test;
     env.read_check(AG_REG_COMMIT_STATUS, 0, "reset value");
     env.read_check(AG_REG_STATUS, 0, "reset value");
     env.read_check(AG_REG_INT_STATUS, 0, "reset value");
+    env.read_check(AG_REG_LOCK_WORDS, 0, "reset value");
+    env.read_check(AG_REG_QUAL_SUM, 0, "reset value");
+    env.read_check(AG_REG_QUAL_COUNT, 0, "reset value");
+    env.read_check(AG_REG_SNAP_STATUS, 0, "reset value");
+    env.read_check(AG_REG_SNAP_WORD, 0, "reset value");
 
     // UNMAPPED AND MISALIGNED
     foreach (unmapped[i]) begin
@@ -943,12 +967,25 @@ class ag_test_apb_errors extends ag_test;
     expect_error(1'b1, AG_REG_STATUS, "write of a status register");
     expect_error(1'b1, AG_REG_COMMIT_STATUS, "write of a status register");
     expect_error(1'b1, AG_REG_WORD_COUNT, "write of a status register");
-    expect_error(1'b1, AG_REG_CNT_DROP, "write of a status register");
+    expect_error(1'b1, AG_REG_LOCK_WORDS, "write of a status register");
+    expect_error(1'b1, AG_REG_QUAL_SUM, "write of a status register");
+    expect_error(1'b1, AG_REG_SNAP_STATUS, "write of a status register");
+    expect_error(1'b1, AG_REG_SNAP_WORD, "write of a status register");
+    expect_error(1'b1, AG_REG_SNAP_COEF0, "write of a status register");
     env.read_check(AG_REG_ID, AG_ID_VALUE, "ID after a write");
 
     // READS OF WRITE-ONLY COMMANDS
     env.read_check(AG_REG_COMMIT, 0, "COMMIT read");
     env.read_check(AG_REG_CNT_CLEAR, 0, "CNT_CLEAR read");
+    env.read_check(AG_REG_SNAP_CTRL, 0, "SNAP_CTRL read");
+
+    // COUNTERS are written like any read-write register
+    env.write_ok(AG_REG_CNT_DROP, 32'h1234_5678);
+    env.read_check(AG_REG_CNT_DROP, 32'h1234_5678, "counter write");
+    env.write(AG_REG_CNT_LOCK_LOSS, 32'hFFFF_FFFF, status, 4'b1000);
+    env.read_check(AG_REG_CNT_LOCK_LOSS, 32'hFF00_0000, "strobed counter write");
+    env.write_ok(AG_REG_CNT_CLEAR, 32'h1F);
+    env.read_check(AG_REG_CNT_DROP, 0, "counter after CNT_CLEAR");
 
     // BYTE STROBES
     env.write(AG_REG_DEFECT_TIME, 32'h1122_3344, status, 4'b0101);
@@ -968,6 +1005,7 @@ class ag_test_apb_errors extends ag_test;
     expect_error(1'b1, AG_REG_DCO_INIT, "static write while enabled");
     expect_error(1'b1, AG_REG_TARGET, "static write while enabled");
     expect_error(1'b1, AG_REG_PREFILTER, "static write while enabled");
+    expect_error(1'b1, AG_REG_QUAL_WINDOW, "static write while enabled");
     env.read_check(AG_REG_DCO_INIT, 32'(15000), "DCO_INIT after a refused write");
     stop_run();
 
@@ -993,6 +1031,8 @@ endclass
 // One job of the BER target: a preamble of 32 frames, then the counted
 // frames. The Python BER counter aligns and counts the detected bits, and
 // runs the floating-point twin on the same channel for the verdict step.
+// +BER_START=reset keeps the reset coefficients and ideal levels, mmse
+// commits the MMSE set. +BER_ADAPT gives the ADAPT value in hex.
 class ag_test_ber extends ag_test;
   localparam int PreambleFrames = 32;
   localparam int FrameBits = 1932;
@@ -1011,18 +1051,27 @@ class ag_test_ber extends ag_test;
     ag_vec_t args;
     ag_vec_t report;
     ag_scoreboard board;
+    ag_apb_status_e status;
     bit ok;
     int bits;
     int counted_frames;
     int file;
     string out_name;
+    string start;
+    logic [31:0] adapt;
     longint stop_fs;
     board = env.scoreboard;
     if (!$value$plusargs("BER_BITS=%d", bits)) bits = 250000;
     if (!$value$plusargs("BER_OUT=%s", out_name)) out_name = "ber_result.txt";
+    if (!$value$plusargs("BER_START=%s", start)) start = "reset";
+    if (!$value$plusargs("BER_ADAPT=%h", adapt)) adapt = 32'(AG_ADAPT_RESET);
     counted_frames = (bits + FrameBits - 1) / FrameBits;
     env.time_limit_fs = longint'(PreambleFrames + counted_frames + 4) * FrameBits * 64'd700_000;
-    load_mmse(1600);
+    env.check(start == "reset" || start == "mmse", {"unknown +BER_START=", start});
+    if (start == "mmse") load_mmse(1600);
+    env.write_ok(AG_REG_ADAPT, adapt);
+    env.commit(4'b1000, status);
+    env.check(status == AG_APB_OK, "COMMIT of ADAPT while disabled failed");
     cfg = new(seed, 1600, 0);
     cfg.nbits = (PreambleFrames + counted_frames + 2) * FrameBits;
     board.analysis_on = 1'b1;
@@ -1044,15 +1093,16 @@ class ag_test_ber extends ag_test;
         counted_frames,
         board.ber_start,
         board.ber_first_sample,
+        adapt,
         board.ber_bits.size()
     };
     foreach (board.ber_bits[i]) args.push_back(board.ber_bits[i]);
-    report = ag_py::call("ber_count", args, ok);
+    report = ag_py::call("ber_count", args, ok, start);
     env.check(ok && report.size() >= 8, "BER counting or the floating-point twin failed");
     file = $fopen(out_name, "w");
     if (ok && report.size() >= 8) begin
-      $fdisplay(file, "seed %0d bits %0d errors %0d slips %0d unaligned %0d", seed, report[0],
-                report[1], report[2], report[3]);
+      $fdisplay(file, "seed %0d adapt %0d bits %0d errors %0d slips %0d unaligned %0d", seed,
+                adapt, report[0], report[1], report[2], report[3]);
       $fdisplay(file, "twin_bits %0d twin_errors %0d twin_slips %0d twin_unaligned %0d", report[4],
                 report[5], report[6], report[7]);
       $display(
@@ -1062,6 +1112,14 @@ class ag_test_ber extends ag_test;
     $fclose(file);
   endtask
 endclass
+
+typedef class ag_test_adapt_asym;
+typedef class ag_test_adapt_commit;
+typedef class ag_test_adapt_restart;
+typedef class ag_test_status_counters;
+typedef class ag_test_status_snapshot;
+typedef class ag_test_status_quality;
+typedef class ag_test_status_reset;
 
 // TEST SELECTION
 class ag_test_select;
@@ -1086,6 +1144,13 @@ class ag_test_select;
     ag_test_reset reset;
     ag_test_apb_errors apb_errors;
     ag_test_ber ber;
+    ag_test_adapt_asym adapt_asym;
+    ag_test_adapt_commit adapt_commit;
+    ag_test_adapt_restart adapt_restart;
+    ag_test_status_counters status_counters;
+    ag_test_status_snapshot status_snapshot;
+    ag_test_status_quality status_quality;
+    ag_test_status_reset status_reset;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     case (test_name())
       "e2e_directed": begin
@@ -1141,6 +1206,34 @@ class ag_test_select;
       "ber": begin
         ber = new(c, a, x, seed);
         return ber;
+      end
+      "adapt_asym": begin
+        adapt_asym = new(c, a, x, seed);
+        return adapt_asym;
+      end
+      "adapt_commit": begin
+        adapt_commit = new(c, a, x, seed);
+        return adapt_commit;
+      end
+      "adapt_restart": begin
+        adapt_restart = new(c, a, x, seed);
+        return adapt_restart;
+      end
+      "status_counters": begin
+        status_counters = new(c, a, x, seed);
+        return status_counters;
+      end
+      "status_snapshot": begin
+        status_snapshot = new(c, a, x, seed);
+        return status_snapshot;
+      end
+      "status_quality": begin
+        status_quality = new(c, a, x, seed);
+        return status_quality;
+      end
+      "status_reset": begin
+        status_reset = new(c, a, x, seed);
+        return status_reset;
       end
       default: return null;
     endcase

@@ -15,6 +15,7 @@ TB_SOURCES := \
 	dv/tb/ag_core_if.sv \
 	dv/tb/ag_apb_if.sv \
 	dv/tb/ag_axis_if.sv \
+	dv/tb/ag_probe_if.sv \
 	dv/tb/ag_tb_pkg.sv \
 	dv/tb/ag_tb_top.sv
 TB_HEADERS := $(wildcard dv/tb/*.svh) rtl/include/ag_defs.vh rtl/include/ag_regmap.vh
@@ -34,9 +35,11 @@ TB_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 \
-	timing_rms latency backpressure commit blank asym reset apb_errors
+	timing_rms latency backpressure commit blank asym reset apb_errors \
+	adapt_asym adapt_commit adapt_restart \
+	status_counters status_snapshot status_quality status_reset
 
-.PHONY: tb-build tb-fe-build tb-lint test-top ber $(addprefix test-,$(TB_TESTS))
+.PHONY: tb-build tb-fe-build tb-lint test-top ber ber-fixed $(addprefix test-,$(TB_TESTS))
 
 tb-build: $(TB_BIN)
 
@@ -80,6 +83,13 @@ TB_SEED_blank := 10
 TB_SEED_asym := 12
 TB_SEED_reset := 13
 TB_SEED_apb_errors := 14
+TB_SEED_adapt_asym := 21
+TB_SEED_adapt_commit := 22
+TB_SEED_adapt_restart := 23
+TB_SEED_status_counters := 31
+TB_SEED_status_snapshot := 32
+TB_SEED_status_quality := 33
+TB_SEED_status_reset := 34
 
 TB_JOBS ?= 2
 
@@ -108,24 +118,38 @@ test-top:
 	$(MAKE) --no-print-directory -k -j $(TB_JOBS) $(addprefix tb-run-,$(TB_TESTS))
 
 # BER over a million bits in parallel jobs of BER_BITS each, then one
-# verdict against the floating-point twin.
+# verdict against the floating-point twin on the same channels. ber starts
+# from the reset coefficients and ideal levels with both loops adapting.
+# ber-fixed commits the MMSE set with both loops off.
 BER_JOBS ?= 4
 BER_BITS ?= 250000
-BER_DIR := $(BUILD)/ber
+BER_MODE ?= adapt
+BER_DIR = $(BUILD)/ber_$(BER_MODE)
 BER_IDS := $(shell seq 1 $(BER_JOBS))
+BER_RESULT_adapt := ber
+BER_RESULT_fixed := ber-fixed
+BER_ARGS_adapt := +BER_START=reset +BER_ADAPT=362
+BER_ARGS_fixed := +BER_START=mmse +BER_ADAPT=062
 
-.PHONY: ber-jobs $(addprefix ber-job-,$(BER_IDS))
+.PHONY: ber-mode ber-jobs $(addprefix ber-job-,$(BER_IDS))
 
 ber:
+	$(MAKE) --no-print-directory ber-mode BER_MODE=adapt
+
+ber-fixed:
+	$(MAKE) --no-print-directory ber-mode BER_MODE=fixed
+
+ber-mode:
 	$(MAKE) --no-print-directory tb-build
 	rm -rf $(BER_DIR) && mkdir -p $(BER_DIR)
 	$(MAKE) --no-print-directory -j $(BER_JOBS) -k ber-jobs || true
-	dv/run_test.sh ber $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_DIR) $(BER_JOBS)
+	dv/run_test.sh $(BER_RESULT_$(BER_MODE)) $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_DIR) \
+		$(BER_JOBS) $(BER_MODE)
 
 ber-jobs: $(addprefix ber-job-,$(BER_IDS))
 
 $(addprefix ber-job-,$(BER_IDS)): ber-job-%:
 	mkdir -p $(BER_DIR)
 	timeout 7200 $(TB_BIN) $(TB_RUN_ARGS) +TEST=ber +SEED=$$((100 + $*)) \
-		+CHANNEL_DIR=$(BER_DIR)/channels$* +BER_BITS=$(BER_BITS) \
+		+CHANNEL_DIR=$(BER_DIR)/channels$* +BER_BITS=$(BER_BITS) $(BER_ARGS_$(BER_MODE)) \
 		+BER_OUT=$(BER_DIR)/job$*.txt > $(BER_DIR)/job$*.log 2>&1

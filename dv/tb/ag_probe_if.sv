@@ -1,0 +1,7 @@
+`timescale 1fs / 1fs
+
+// Live adaptive state inside the device, read by the testbench only.
+interface ag_probe_if;
+  logic [109:0] coef_live;  // ag_eq, for the word on cond_word_s3
+  logic [127:0] levels_live;  // ag_lvl, for the word on eq_word_s4
+endinterface
