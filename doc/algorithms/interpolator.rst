@@ -1,8 +1,6 @@
 Interpolator and regrouper
 ==========================
 
-The interpolator and regrouper described here are not yet in the RTL.
-
 In variant A the ADC samples at a fixed 1.6 GS/s and ``ag_interp`` makes
 the channel-rate samples. An NCO holds the position of the next channel
 sample in ADC-sample units, four cubic interpolators compute up to four
@@ -224,6 +222,9 @@ position of the run. On average ``interp_valid`` is high on ``1/sp`` of
 the cycles.
 
 Lane *j* of ``interp_word`` is bits ``[7j+6:7j]``, as on ``adc_data``.
+``interp_word`` changes only with ``interp_valid`` high. While
+``interp_valid`` is low it keeps the last word, and a clear sets it to
+zero.
 
 Run start and disable
 ---------------------
@@ -400,25 +401,29 @@ word, on its cycle, with the model.
 
 The SymbiYosys harness checks that no sample is dropped or duplicated. It
 instantiates the NCO and the regrouper of ``ag_interp`` with 3 fraction
-bits, leaves ``tr_nco_step``, ``tr_nco_corr`` and ``regs_enable`` free on
-every cycle and NCO_MAX free but stable while enabled, and feeds the
-regrouper a 4-bit sequence number per NCO position in place of the
-interpolated value, through the same two-cycle delay as the samples. At
-every edge it asserts:
+bits, and again with the full 14. It leaves ``tr_nco_step``,
+``tr_nco_corr``, NCO_MAX, ``regs_enable``, ``rst_n`` and the request for an
+NCO step free on every cycle. In place of the interpolated value it feeds
+the regrouper a 4-bit sequence number per NCO position, through the same
+two-cycle delay as the samples. At every edge it asserts:
 
-- ``1 <= K <= 4`` on every NCO step, and ``p < 4.0`` after it;
-- the spacing from the last position of one step to the first of the next
-  is at least 1.0;
+- ``1 <= K <= 4`` on every NCO step, and ``p`` in [0, 4.0) after it, with
+  every candidate below 4.0 taken;
+- the spacing between consecutive positions, within a step and from the
+  last position of one step to the first of the next, is at least 1.0;
 - the regrouper holds at most three samples;
 - output word *n* of the run carries the sequence numbers *4n* to *4n+3*
   (modulo 16), lane 0 first;
 - positions produced minus samples out equals the samples held plus those
-  in the two-cycle delay.
+  between the NCO and the regrouper.
 
-The proof is a k-induction of depth 8. A cover task reaches four samples
-per clock with the regrouper holding one, two and three samples. The same
-properties are written as concurrent SVA in a bound checker for the unit
-testbench.
+Further assertions state the sequence number due at each place a sample
+can be (held in the regrouper, in the delay, or next at the NCO), which
+makes the sequence check inductive. The proof is a k-induction of depth 8.
+A cover task reaches four samples per clock with the regrouper holding one,
+two and three samples, and a step whose next candidate lies exactly on 4.0.
+The same properties, less the sequence numbers, are written as concurrent
+SVA in a bound checker for the unit testbench.
 
 Experiments
 -----------

@@ -78,3 +78,15 @@ localparam integer AG_LAT_DCO = 2;  // dco_word change to sampling, testbench DC
 
 // OUTPUT
 localparam integer AG_OUT_FIFO_DEPTH = 4;  // variant A, behind the presented beat
+
+// INTERPOLATOR
+localparam integer AG_NCO_W = 16;  // positions, steps and spacings, unsigned
+localparam integer AG_NCO_FRAC = 14;  // 1.0 ADC sample is 1 << AG_NCO_FRAC
+localparam integer AG_INTERP_PHASE_W = 6;  // rows of the coefficient table
+localparam integer AG_INTERP_COEF_FRAC = 8;  // fraction bits of every table coefficient
+localparam integer AG_INTERP_OUTER_W = 5;  // -h0 and -h3, never negative
+localparam integer AG_INTERP_INNER_W = 8;  // h1 and h2, never negative
+localparam integer AG_INTERP_TABLE_W = 2 * AG_INTERP_OUTER_W + 2 * AG_INTERP_INNER_W;
+localparam integer AG_INTERP_ACC_W = 16;
+localparam integer AG_INTERP_COUNT_W = 3;  // channel samples per clock, 1 to 4
+localparam integer AG_LAT_INTERP = 3;  // NCO step edge to interp_valid
