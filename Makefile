@@ -9,12 +9,12 @@ RTL_S_F := rtl/ag_prml_s.f
 TOP := ag_prml_top
 HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-model-targets
+.PHONY: all lint lint-verilator lint-slang lint-format lint-interp elab test test-model test-model-targets
 
 all: lint test elab
 
 # LINT
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-interp
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_S_F)
@@ -22,16 +22,26 @@ lint-verilator:
 lint-slang:
 	slang --top $(TOP) -f $(RTL_S_F)
 
+# The interpolator alone, until the variant A top level is built
+lint-interp:
+	verilator --lint-only -Wall --top-module ag_interp rtl/lint/waivers.vlt -f rtl/ag_interp.f
+	slang --top ag_interp -f rtl/ag_interp.f
+
 lint-format:
 	@for file in $(HDL_FILES); do verible-verilog-format --verify $$file || exit 1; done
 
 # ELABORATION
+ELAB_INTERP := read_slang --top ag_interp -f rtl/ag_interp.f; hierarchy -check -top ag_interp; \
+	proc; flatten; opt_clean; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+	select -assert-none a:init; check -assert
+
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	yosys -q -l $(BUILD)/elab/interp.log -p '$(ELAB_INTERP)'
 
 # TESTS
-test: test-model test-model-targets test-vit test-top
+test: test-model test-model-targets test-vit test-interp test-top
 	@dv/summary.sh
 
 PYTEST := $(PYTHON) -m pytest -q -p no:cacheprovider dv/agmodel/tests
@@ -44,6 +54,7 @@ test-model-targets:
 	@dv/run_test.sh test-model-targets $(PYTEST) -m target
 
 include dv/vit/vit.mk
+include dv/interp/interp.mk
 include dv/tb/tb.mk
 include syn/syn.mk
 
