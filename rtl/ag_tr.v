@@ -1,4 +1,4 @@
-// Timing recovery: 9T sync frequency detector, zero-crossing phase detector, PI loop, DCO word.
+// Timing recovery: 9T sync frequency detector, zero-crossing phase detector, PI loop, DCO or NCO.
 module ag_tr (
     clk,
     rst_n,
@@ -12,10 +12,14 @@ module ag_tr (
     regs_dco_init,
     regs_dco_min,
     regs_dco_max,
+    regs_nco_init,
+    regs_nco_max,
     regs_lock_cfg,
     regs_lock_time,
     regs_prefilter,
     tr_dco_word,
+    tr_nco_step,
+    tr_nco_corr,
     tr_freq_lock,
     tr_phase_lock,
     tr_clamp_min,
@@ -23,6 +27,8 @@ module ag_tr (
 );
 
   `include "ag_defs.vh"
+
+  parameter integer VARIANT = AG_VARIANT_S;
 
   localparam integer D_W = 9;
   localparam integer DWORD_W = AG_NLANE * D_W;
@@ -63,9 +69,13 @@ module ag_tr (
   input wire [AG_DCO_W-1:0] regs_dco_init;
   input wire [AG_DCO_W-1:0] regs_dco_min;
   input wire [AG_DCO_W-1:0] regs_dco_max;
+  input wire [AG_NCO_W-1:0] regs_nco_init;
+  input wire [AG_NCO_W-1:0] regs_nco_max;
   input wire [31:0] regs_lock_cfg;
   input wire regs_prefilter;
   output wire [AG_DCO_W-1:0] tr_dco_word;
+  output wire [AG_NCO_W-1:0] tr_nco_step;
+  output wire [AG_NCO_W-1:0] tr_nco_corr;
   output wire tr_freq_lock;
   output wire tr_phase_lock;
   output wire tr_clamp_min;
@@ -202,8 +212,10 @@ module ag_tr (
       .tr_phase_settled   (tr_phase_settled)
   );
 
-  // LOOP FILTER AND DCO WORD
-  ag_tr_loop u_loop (
+  // LOOP FILTER, DCO WORD OR NCO STEP
+  ag_tr_loop #(
+      .VARIANT(VARIANT)
+  ) u_loop (
       .clk             (clk),
       .rst_n           (rst_n),
       .regs_enable     (regs_enable),
@@ -212,6 +224,8 @@ module ag_tr (
       .regs_dco_init   (regs_dco_init),
       .regs_dco_min    (regs_dco_min),
       .regs_dco_max    (regs_dco_max),
+      .regs_nco_init   (regs_nco_init),
+      .regs_nco_max    (regs_nco_max),
       .tr_valid_s3     (tr_valid_s3),
       .tr_perr_s3      (tr_perr_s3),
       .tr_defect_s3    (tr_defect_s3),
@@ -221,6 +235,8 @@ module ag_tr (
       .tr_event_s4     (tr_event_s4),
       .tr_event_err_s4 (tr_event_err_s4),
       .tr_dco_word     (tr_dco_word),
+      .tr_nco_step     (tr_nco_step),
+      .tr_nco_corr     (tr_nco_corr),
       .tr_clamp_min    (tr_clamp_min),
       .tr_clamp_max    (tr_clamp_max)
   );
