@@ -6,39 +6,33 @@ export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE := 1
 
 RTL_S_F := rtl/ag_prml_s.f
+RTL_A_F := rtl/ag_prml_a.f
 TOP := ag_prml_top
 HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-interp elab test test-model test-model-targets
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-model-targets
 
 all: lint test elab
 
 # LINT
-lint: lint-verilator lint-slang lint-format lint-interp
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_S_F)
+	verilator --lint-only -Wall --top-module $(TOP) -GVARIANT=1 rtl/lint/waivers.vlt -f $(RTL_A_F)
 
 lint-slang:
 	slang --top $(TOP) -f $(RTL_S_F)
-
-# The interpolator alone, until the variant A top level is built
-lint-interp:
-	verilator --lint-only -Wall --top-module ag_interp rtl/lint/waivers.vlt -f rtl/ag_interp.f
-	slang --top ag_interp -f rtl/ag_interp.f
+	slang --top $(TOP) -G VARIANT=1 -f $(RTL_A_F)
 
 lint-format:
 	@for file in $(HDL_FILES); do verible-verilog-format --verify $$file || exit 1; done
 
 # ELABORATION
-ELAB_INTERP := read_slang --top ag_interp -f rtl/ag_interp.f; hierarchy -check -top ag_interp; \
-	proc; flatten; opt_clean; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
-	select -assert-none a:init; check -assert
-
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
-	yosys -q -l $(BUILD)/elab/interp.log -p '$(ELAB_INTERP)'
+	AG_VARIANT=s yosys -q -l $(BUILD)/elab/yosys_s.log -c syn/elab.tcl
+	AG_VARIANT=a yosys -q -l $(BUILD)/elab/yosys_a.log -c syn/elab.tcl
 
 # TESTS
 test: test-model test-model-targets test-vit test-interp test-top

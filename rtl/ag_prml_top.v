@@ -123,6 +123,8 @@ module ag_prml_top (
 
   // TIMING RECOVERY
   wire [      AG_DCO_W-1:0] tr_dco_word;
+  wire [         NCO_W-1:0] tr_nco_step;
+  wire [         NCO_W-1:0] tr_nco_corr;
   wire                      tr_freq_lock;
   wire                      tr_phase_lock;
   wire                      tr_clamp_min;
@@ -235,18 +237,16 @@ module ag_prml_top (
   // VARIANT SPECIFIC FRONT END
   generate
     if (VARIANT == AG_VARIANT_A) begin : g_variant_a
-      // The interpolator is not in the tree yet. It is instantiated by name
-      // anyway, so a variant A build fails to elaborate instead of shipping a
-      // front end without timing recovery.
       ag_interp u_interp (
-          .clk          (clk),
-          .rst_n        (core_rst_n),
-          .regs_enable  (regs_enable),
-          .adc_data     (adc_data),
-          .regs_nco_init(regs_nco_init),
-          .regs_nco_max (regs_nco_max),
-          .interp_valid (cond_in_valid),
-          .interp_word  (cond_in_data)
+          .clk         (clk),
+          .rst_n       (core_rst_n),
+          .regs_enable (regs_enable),
+          .adc_data    (adc_data),
+          .regs_nco_max(regs_nco_max),
+          .tr_nco_step (tr_nco_step),
+          .tr_nco_corr (tr_nco_corr),
+          .interp_valid(cond_in_valid),
+          .interp_word (cond_in_data)
       );
 
       // Unused in variant A
@@ -258,7 +258,7 @@ module ag_prml_top (
     end else begin : g_variant_s
       // Unused in variant S
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [2*NCO_W-1:0] unused_nco = {regs_nco_init, regs_nco_max};
+      wire [2*NCO_W-1:0] unused_nco = {tr_nco_step, tr_nco_corr};
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign cond_in_valid = 1'b1;
@@ -288,7 +288,9 @@ module ag_prml_top (
       .cond_defect      (cond_defect)
   );
 
-  ag_tr u_tr (
+  ag_tr #(
+      .VARIANT(VARIANT)
+  ) u_tr (
       .clk             (clk),
       .rst_n           (core_rst_n),
       .regs_enable     (regs_enable),
@@ -301,10 +303,14 @@ module ag_prml_top (
       .regs_dco_init   (regs_dco_init),
       .regs_dco_min    (regs_dco_min),
       .regs_dco_max    (regs_dco_max),
+      .regs_nco_init   (regs_nco_init),
+      .regs_nco_max    (regs_nco_max),
       .regs_lock_cfg   (regs_lock_cfg),
       .regs_lock_time  (regs_lock_time),
       .regs_prefilter  (regs_prefilter),
       .tr_dco_word     (tr_dco_word),
+      .tr_nco_step     (tr_nco_step),
+      .tr_nco_corr     (tr_nco_corr),
       .tr_freq_lock    (tr_freq_lock),
       .tr_phase_lock   (tr_phase_lock),
       .tr_clamp_min    (tr_clamp_min),

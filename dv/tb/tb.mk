@@ -19,7 +19,9 @@ TB_SOURCES := \
 	dv/tb/ag_tb_top.sv
 TB_HEADERS := $(wildcard dv/tb/*.svh) rtl/include/ag_defs.vh rtl/include/ag_regmap.vh
 TB_DPI := dv/dpi/ag_py_bridge.c
-TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+# The variant S build has no ag_interp, and Verilator rejects a bind whose
+# target is missing, so the interpolator checker is left out.
+TB_CHECKERS := $(filter-out dv/checkers/ag_interp_%,$(sort $(wildcard dv/checkers/*.sv)))
 
 TB_PY_CFLAGS := $(shell python3-config --includes)
 TB_PY_LDFLAGS := $(shell python3-config --ldflags --embed)
