@@ -26,7 +26,11 @@ Study on PRML Method for the High Speed DVD System" (Lee, Chung).
 
 In variant A the interpolator ``ag_interp`` sits between the ADC bus and
 ``ag_cond``, so every unit from ``ag_cond`` on works on channel-rate words
-in both variants.
+in both variants. ``ag_tr`` then steers the NCO of ``ag_interp`` with a
+step and a correction instead of driving ``dco_word``, which holds its
+reset value. Both variants are built from one top module, selected by its
+``VARIANT`` parameter, and the file lists are ``rtl/ag_prml_s.f`` and
+``rtl/ag_prml_a.f``.
 
 Clocks and resets
 -----------------
@@ -118,7 +122,24 @@ number of registers between the unit's input and the signal.
      - 14
      - ``ag_tr``
      - ``dco_word``
-     - registered DCO control word
+     - registered DCO control word (variant S). It holds 15000 in variant A.
+   * - ``tr_nco_step``
+     - 16
+     - ``ag_tr``
+     - ``ag_interp``
+     - registered NCO step from the loop integrator, unsigned Q2.14 (variant
+       A). NCO_INIT while disabled, zero in variant S.
+   * - ``tr_nco_corr``
+     - 16
+     - ``ag_tr``
+     - ``ag_interp``
+     - registered NCO correction from the proportional term, signed Q2.14
+       (variant A). Zero while disabled and in variant S.
+   * - ``interp_valid``, ``interp_word``
+     - 1, 28
+     - ``ag_interp``
+     - ``ag_cond`` (as ``cond_in_valid`` and ``adc_data``)
+     - full channel word, four 7-bit samples (variant A)
    * - ``tr_freq_lock``, ``tr_phase_lock``
      - 1, 1
      - ``ag_tr``
@@ -128,7 +149,8 @@ number of registers between the unit's input and the signal.
      - 1, 1
      - ``ag_tr``
      - ``ag_regs``
-     - the DCO word was clamped at this edge
+     - the DCO word (S) or the NCO spacing request (A) was clamped at
+       this edge
    * - ``out_drop``
      - 1
      - ``ag_out``
@@ -187,8 +209,8 @@ number of registers between the unit's input and the signal.
    * - ``regs_nco_init``, ``regs_nco_max``
      - 16, 16
      - ``ag_regs``
-     - ``ag_interp`` (variant A)
-     - static NCO start step and spacing limit
+     - ``ag_tr``, and ``ag_interp`` for ``regs_nco_max``
+     - static NCO start step and upper clamp (variant A)
    * - ``apb_req``, ``apb_addr``, ``apb_write``, ``apb_wdata``, ``apb_strb``
      - 1, 12, 1, 32, 4
      - ``ag_apb_bridge``
@@ -230,3 +252,9 @@ In variant S every cycle carries a valid word and each unit has a fixed
 latency (``AG_LAT_COND``, ``AG_LAT_EQ``, ``AG_LAT_VIT``, ``AG_LAT_OUT`` in
 the shared definitions). ``ag_tr`` and ``ag_lvl`` sit beside the bit path
 and add nothing to it.
+
+In variant A only some cycles carry a valid word. Every unit advances its
+state on valid words alone, so the gaps change no result, but the number
+of cycles from an ADC word to its beat is not fixed. The timing loop
+closes through the NCO in 13 cycles (interpolator notes, "Window and
+latency").

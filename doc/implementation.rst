@@ -1,10 +1,10 @@
 Implementation
 ==============
 
-We synthesize the full variant S design (``ag_prml_top`` with
-``VARIANT = 0``) with the OpenROAD flow scripts on ASAP7 and time the
-netlist at the slow corner. ``make synth`` runs both steps and writes
-everything under ``build/syn``.
+We synthesize the full design (``ag_prml_top``) with the OpenROAD flow
+scripts on ASAP7 and time the netlist at the slow corner. ``make synth``
+runs both steps for variant S (``VARIANT = 0``) and ``make synth-a`` for
+variant A, and both write everything under ``build/syn``.
 
 Flow
 ----
@@ -108,7 +108,7 @@ adaptation yet, so ``ag_eq`` holds only the FIR.
    * - ``ag_regs``
      - 5,502
      - 1,055
-     - 1,287.0
+     - 1,288.4
      -
    * - ``ag_cond``
      - 4,144
@@ -116,14 +116,14 @@ adaptation yet, so ``ag_eq`` holds only the FIR.
      - 1,160.3
      -
    * - ``ag_tr``
-     - 11,344
+     - 11,633
      - 471
-     - 807.3
+     - 820.2
      -
    * - ``ag_eq``
      - 27,153
      - 1,322
-     - 636.3
+     - 632.6
      - 25,000 with LMS
    * - ``ag_lvl``
      - 1,982
@@ -143,18 +143,18 @@ adaptation yet, so ``ag_eq`` holds only the FIR.
    * - top level
      - 9
      - 4
-     - 1,630.8
+     - 1,631.9
      -
    * - Total
-     - 76,473
+     - 76,762
      - 4,773
-     - 636.3
+     - 632.6
      - 65,000
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) arrives
 at 1,178.8 ps and has 1,152.3 ps of slack. The total is over the cell budget
-of the architecture by 11,473 cells before the adaptation is added, with
+of the architecture by 11,762 cells before the adaptation is added, with
 ``ag_vit`` and ``ag_eq`` the largest overruns. Two runs on the same
 ``ag_vit`` source, with other units changed in between, gave 24,133 and
 25,838 cells for it, so counts should be compared with that spread in mind.
@@ -164,5 +164,88 @@ of ``ag_eq`` and ``ag_vit``, the path metrics and survivors of ``ag_vit``
 (cleared synchronously while the block is disabled), the access copy and
 registered decode of ``ag_regs`` and the request fields of the bridge.
 
-Placement, routing and the fast corner are not part of ``make synth`` and
-were not run here.
+Variant A
+---------
+
+``make synth-a`` runs the same flow and report on ``rtl/ag_prml_a.f`` with
+``VARIANT = 1`` and writes its results to
+``build/syn/reports/asap7/ag_prml_a/base``. The configuration is
+``syn/top/config.mk`` with ``AG_VARIANT = a``, which also keeps the
+hierarchy of ``ag_interp``. The constraints are the same, because variant
+A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst slack (ps)
+     - Budget (cells)
+   * - ``ag_apb_bridge``
+     - 349
+     - 98
+     - 6,795.0 (``pclk``)
+     -
+   * - ``ag_regs``
+     - 5,479
+     - 1,055
+     - 1,275.3
+     -
+   * - ``ag_interp``
+     - 10,230
+     - 421
+     - 792.1
+     - 5,000
+   * - ``ag_cond``
+     - 4,144
+     - 329
+     - 1,160.3
+     -
+   * - ``ag_tr``
+     - 10,724
+     - 477
+     - 932.2
+     -
+   * - ``ag_eq``
+     - 27,153
+     - 1,322
+     - 610.3
+     - 25,000 with LMS
+   * - ``ag_lvl``
+     - 1,982
+     - 224
+     - 1,516.4
+     -
+   * - ``ag_vit``
+     - 23,311
+     - 1,243
+     - 1,126.5
+     - 18,000
+   * - ``ag_out``
+     - 548
+     - 98
+     - 1,567.0
+     -
+   * - top level
+     - 24
+     - 4
+     - 1,613.8
+     -
+   * - Total
+     - 83,944
+     - 5,271
+     - 610.3
+     - 65,000
+
+The worst path is the same one as in variant S, into the products of
+``ag_eq``. The worst path into ``ag_interp`` starts at the NCO step
+register of ``ag_tr`` and ends at the NCO position register, with 792 ps of
+slack. The ACS loop has 1,134.7 ps of slack. ``ag_interp`` is about twice
+its budget, and ``ag_out`` grows by its four-beat FIFO. The netlist has no
+latch. Registers without a reset are those of variant S, the data pipeline
+of the four interpolators and their positions, and the FIFO storage of
+``ag_out``.
+
+Placement, routing and the fast corner are not part of ``make synth`` or
+``make synth-a`` and were not run here.

@@ -212,8 +212,9 @@ with these differences:
   COMMIT_WORD count these words, not ADC words or cycles.
 - The latency from an ADC word to a beat is not fixed, and ``AG_LAT_S``
   does not apply. Beats keep their order and their words.
-- STICKY.DCO_MIN and STICKY.DCO_MAX flag the lower and upper clamp of the
-  NCO spacing.
+- STICKY.DCO_MIN and STICKY.DCO_MAX flag a loop step whose spacing
+  request (NCO step plus correction) lies below 1.0 or above NCO_MAX. The
+  interpolator clamps the spacing to that range.
 - NCO_MAX must be at least 0x4000 (1.0) and at least NCO_INIT.
 
 Bits of a beat
@@ -351,7 +352,8 @@ and ignore writes. Classes:
      - command
      - W1C
      - 0
-     - [0] DCO_MIN, [1] DCO_MAX: the loop has clamped the word
+     - [0] DCO_MIN, [1] DCO_MAX: the loop has clamped the DCO word (S) or
+       the NCO spacing request (A)
    * - 0x040
      - INT_STATUS
      - command
@@ -445,14 +447,15 @@ and ignore writes. Classes:
      - static
      - RW
      - 0x4000
-     - [15:0] NCO step at the start of a run, unsigned Q2.14 ADC samples
-       (variant A, no effect in S)
+     - [15:0] NCO step at the start of a run and while disabled, unsigned
+       Q2.14 ADC samples (variant A, no effect in S)
    * - 0x124
      - NCO_MAX
      - static
      - RW
      - 0x8800
-     - [15:0] maximum NCO spacing, unsigned Q2.14 (variant A)
+     - [15:0] upper clamp of the NCO spacing and of the loop's NCO step,
+       unsigned Q2.14 (variant A, no effect in S)
    * - 0x128
      - PREFILTER
      - static
