@@ -6,6 +6,7 @@ export PYTHONPATH := $(CURDIR)/dv:$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE := 1
 
 RTL_S_F := rtl/ag_prml_s.f
+RTL_A_F := rtl/ag_prml_a.f
 TOP := ag_prml_top
 HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
@@ -18,9 +19,11 @@ lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_S_F)
+	verilator --lint-only -Wall --top-module $(TOP) -GVARIANT=1 rtl/lint/waivers.vlt -f $(RTL_A_F)
 
 lint-slang:
 	slang --top $(TOP) -f $(RTL_S_F)
+	slang --top $(TOP) -G VARIANT=1 -f $(RTL_A_F)
 
 lint-format:
 	@for file in $(HDL_FILES); do verible-verilog-format --verify $$file || exit 1; done
@@ -28,10 +31,11 @@ lint-format:
 # ELABORATION
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	AG_VARIANT=s yosys -q -l $(BUILD)/elab/yosys_s.log -c syn/elab.tcl
+	AG_VARIANT=a yosys -q -l $(BUILD)/elab/yosys_a.log -c syn/elab.tcl
 
 # TESTS
-test: test-model test-model-targets test-vit test-top
+test: test-model test-model-targets test-vit test-interp test-top
 	@dv/summary.sh
 
 PYTEST := $(PYTHON) -m pytest -q -p no:cacheprovider dv/agmodel/tests
@@ -44,6 +48,7 @@ test-model-targets:
 	@dv/run_test.sh test-model-targets $(PYTEST) -m target
 
 include dv/vit/vit.mk
+include dv/interp/interp.mk
 include dv/tb/tb.mk
 include syn/syn.mk
 

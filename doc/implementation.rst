@@ -1,10 +1,10 @@
 Implementation
 ==============
 
-We synthesize the full variant S design (``ag_prml_top`` with
-``VARIANT = 0``) with the OpenROAD flow scripts on ASAP7 and time the
-netlist at the slow corner. ``make synth`` runs both steps and writes
-everything under ``build/syn``.
+We synthesize the full design (``ag_prml_top``) with the OpenROAD flow
+scripts on ASAP7 and time the netlist at the slow corner. ``make synth``
+runs both steps for variant S (``VARIANT = 0``) and ``make synth-a`` for
+variant A, and both write everything under ``build/syn``.
 
 Flow
 ----
@@ -228,5 +228,88 @@ Leaving the reset off these 1,082 flops keeps the reset tree and the
 flop area down. The word number in the staging copy is compared only
 while ``snap_staged_q`` is set.
 
-Placement, routing and the fast corner are not part of ``make synth`` and
-were not run here.
+Variant A
+---------
+
+``make synth-a`` runs the same flow and report on ``rtl/ag_prml_a.f`` with
+``VARIANT = 1`` and writes its results to
+``build/syn/reports/asap7/ag_prml_a/base``. The configuration is
+``syn/top/config.mk`` with ``AG_VARIANT = a``, which also keeps the
+hierarchy of ``ag_interp``. The constraints are the same, because variant
+A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Worst slack (ps)
+     - Budget (cells)
+   * - ``ag_apb_bridge``
+     - 349
+     - 98
+     - 6,795.0 (``pclk``)
+     -
+   * - ``ag_regs``
+     - 5,479
+     - 1,055
+     - 1,275.3
+     -
+   * - ``ag_interp``
+     - 10,230
+     - 421
+     - 792.1
+     - 5,000
+   * - ``ag_cond``
+     - 4,144
+     - 329
+     - 1,160.3
+     -
+   * - ``ag_tr``
+     - 10,724
+     - 477
+     - 932.2
+     -
+   * - ``ag_eq``
+     - 27,153
+     - 1,322
+     - 610.3
+     - 25,000 with LMS
+   * - ``ag_lvl``
+     - 1,982
+     - 224
+     - 1,516.4
+     -
+   * - ``ag_vit``
+     - 23,311
+     - 1,243
+     - 1,126.5
+     - 18,000
+   * - ``ag_out``
+     - 548
+     - 98
+     - 1,567.0
+     -
+   * - top level
+     - 24
+     - 4
+     - 1,613.8
+     -
+   * - Total
+     - 83,944
+     - 5,271
+     - 610.3
+     - 65,000
+
+The worst path is the same one as in variant S, into the products of
+``ag_eq``. The worst path into ``ag_interp`` starts at the NCO step
+register of ``ag_tr`` and ends at the NCO position register, with 792 ps of
+slack. The ACS loop has 1,134.7 ps of slack. ``ag_interp`` is about twice
+its budget, and ``ag_out`` grows by its four-beat FIFO. The netlist has no
+latch. Registers without a reset are those of variant S, the data pipeline
+of the four interpolators and their positions, and the FIFO storage of
+``ag_out``.
+
+Placement, routing and the fast corner are not part of ``make synth`` or
+``make synth-a`` and were not run here.
