@@ -9,7 +9,7 @@ RTL_S_F := rtl/ag_prml_s.f
 TOP := ag_prml_top
 HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-model-targets
+.PHONY: all lint lint-verilator lint-slang lint-format elab formal test test-model test-model-targets
 
 all: lint test elab
 
@@ -29,6 +29,9 @@ lint-format:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# FORMAL
+formal: formal-vit
 
 # TESTS
 test: test-model test-model-targets test-vit test-top

@@ -419,23 +419,58 @@ seed.
 
 A bound checker asserts that every ACS decision is one-hot and the exact
 minimum under unbounded metrics, that the modulo metrics stay congruent to
-the exact ones, and that no output run since run start is shorter than 2T.
+the exact ones, that the exact metrics never spread by more than ``2 Bmax``,
+that no pair sum exceeds 254, and that no output run since run start is
+shorter than 2T.
 
-Three SymbiYosys tasks prove the metric width. Each runs at the shipped
-widths and at reduced widths (pair sums of three bits, W = 7). They use an
-exact model of the ACS that compares without wrap, in one of two forms. The
-normalized form subtracts the minimum after each word. The rebased form
-subtracts the minimum rounded down to a multiple of 2^W, which bounds the
-model and leaves its low W bits, and every difference, unchanged.
+Proof of the metric width
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- *spread* drives the normalized model with every pair sum free in its
-  range and proves that no metric exceeds ``2 Bmax``. It is a k-induction
-  of depth 3 over valid words, since the state holds between them.
-- *link* runs both forms side by side, assumes that bound, and proves that
-  they decide alike, that the rebased metrics are the normalized ones plus
-  the rebased minimum, and that this minimum stays below 2^W. It is a
-  k-induction of depth 1.
-- *order* runs ``ag_vit_acs`` beside the rebased model, assumes the bound
-  that *link* proves, and proves that every decision equals the exact one
-  and that each metric equals the low W bits of the exact one. It is a
-  k-induction of depth 1.
+SymbiYosys proves the width at the shipped sizes (pair sums of eight bits,
+W = 12), with every pair sum free in 0 to 254. The proof uses an exact model
+of the ACS that compares candidates without wrap. After each word the model
+subtracts its minimum rounded down to a multiple of 2^W. This keeps its
+metrics small and leaves their low W bits, and every difference, unchanged.
+``make formal-vit`` runs three tasks, which are independent and run in
+parallel under ``make -j``.
+
+- *select* proves that the all-pairs comparison of the model has a winner
+  for every state, whatever the metrics and pair sums.
+- *spread* assumes that result and proves that the rebased minimum stays
+  below 2^W and that every metric lies between the minimum and the minimum
+  plus ``2 Bmax``. Valid is held high in this task. A cycle without a valid
+  word leaves the state as it is, so the words alone reach every state.
+- *order* runs ``ag_vit_acs`` beside the model and assumes the bound that
+  *spread* proves. It proves that every decision equals the exact one and
+  that each metric equals the low W bits of the exact one.
+
+The spread and order tasks assume the bound on the pair sums. It holds by
+construction, because a pair sum adds two step metrics saturated at 127,
+and the checker asserts it in simulation. Beyond that, a task only assumes
+what another task proves for every reachable state of the model. The model
+does not depend on the detector, so the argument has no cycle.
+
+The winner of *select* is stated as an assumption of *spread* because
+without it the solver has to rebuild the transitivity of the comparisons at
+every step. Run that way, the task was still open after 8 minutes when we
+stopped it, against under 6 minutes with the assumption.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Method
+     - Depth
+   * - select
+     - induction of a combinational property
+     - 1
+   * - spread
+     - k-induction over valid words
+     - 3
+   * - order
+     - k-induction
+     - 1
+
+All three are unbounded proofs. The depth is the induction length, not a
+bound on the run. The README gives the run time. With W = 11 the order task
+finds a misordered decision within seconds.

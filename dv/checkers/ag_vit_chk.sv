@@ -16,6 +16,9 @@ module ag_vit_chk #(
     input logic [                        3:0] vit_bits
 );
 
+  localparam int PAIR_MAX = 2 * ((1 << (PAIR_METRIC_W - 1)) - 1);  // two saturated step metrics
+  localparam int SPREAD_MAX = 4 * PAIR_MAX;  // two words of four steps
+
   // TRELLIS TABLES
   function automatic bit run_limited(int value, int width);
     for (int position = 1; position < width - 1; position++) begin
@@ -81,6 +84,8 @@ module ag_vit_chk #(
   logic select_onehot;
   logic select_minimal;
   logic metric_congruent;
+  logic metric_spread;
+  logic pair_bounded;
 
   always_comb begin
     int winners[NSTATE];
@@ -112,9 +117,17 @@ module ag_vit_chk #(
       end
     end
     metric_congruent = 1'b1;
+    metric_spread = 1'b1;
     for (int state = 0; state < NSTATE; state++) begin
       if (vit_metric_s3[state*METRIC_W+:METRIC_W] != exact_metric[state][METRIC_W-1:0])
         metric_congruent = 1'b0;
+      for (int other = 0; other < NSTATE; other++) begin
+        if (exact_metric[state] - exact_metric[other] > SPREAD_MAX) metric_spread = 1'b0;
+      end
+    end
+    pair_bounded = 1'b1;
+    for (int pair = 0; pair < 2 * NWINDOW; pair++) begin
+      if (vit_pair_metric_s2[pair*PAIR_METRIC_W+:PAIR_METRIC_W] > PAIR_MAX) pair_bounded = 1'b0;
     end
   end
 
@@ -172,6 +185,13 @@ module ag_vit_chk #(
 
   a_metric_congruent :
   assert property (@(posedge clk) disable iff (!rst_n) vit_enable |-> metric_congruent);
+
+  a_metric_spread :
+  assert property (@(posedge clk) disable iff (!rst_n) vit_enable |-> metric_spread);
+
+  // The proof of the metric width assumes this bound.
+  a_pair_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) acs_step |-> pair_bounded);
 
   a_no_short_run :
   assert property (@(posedge clk) disable iff (!rst_n) (vit_enable && vit_valid) |-> !short_run);

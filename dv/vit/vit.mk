@@ -38,17 +38,18 @@ $(addprefix test-vit-,$(VIT_CASES)): test-vit-%: $(VIT_BIN) $(VIT_VECTORS)/%.sti
 	$(VIT_BIN) $(VIT_RUN_ARGS) +stim=$(VIT_VECTORS)/$*.stim +expect=$(VIT_VECTORS)/$*.exp
 
 # FORMAL
-# The spread task proves the bound on the exact metrics, the link task
-# carries it to the rebased model, and the order task assumes it and proves
-# the modulo comparisons, each at reduced and full widths.
-VIT_FORMAL_TASKS := spread_small link_small order_small spread_full link_full order_full
+# The tasks are independent and run in parallel under make -j.
+VIT_FORMAL_TASKS := select spread order
+VIT_FORMAL_DIR := $(abspath $(VIT_DIR))/formal
 
-formal-vit:
-	rm -rf $(VIT_DIR)/formal
-	mkdir -p $(VIT_DIR)/formal
-	cd formal/vit && for task in $(VIT_FORMAL_TASKS); do \
-		sby -f ag_vit_acs.sby -d $(abspath $(VIT_DIR))/formal/$$task $$task || exit 1; \
-	done
+.PHONY: $(addprefix formal-vit-,$(VIT_FORMAL_TASKS))
+
+formal-vit: $(addprefix formal-vit-,$(VIT_FORMAL_TASKS))
+
+$(addprefix formal-vit-,$(VIT_FORMAL_TASKS)): formal-vit-%:
+	rm -rf $(VIT_FORMAL_DIR)/$*
+	mkdir -p $(VIT_FORMAL_DIR)
+	cd formal/vit && sby -f ag_vit_acs.sby -d $(VIT_FORMAL_DIR)/$* $*
 
 # SYNTHESIS
 # Synthesis in the OpenROAD flow, then the slow-corner timing of the netlist.

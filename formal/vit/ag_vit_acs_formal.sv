@@ -18,6 +18,7 @@ module ag_vit_acs_formal #(
   logic [NSTATE*EXACT_W-1:0] exact_metric_s3;
   logic [EXACT_W-1:0] exact_lowest_s3;
   logic [67:0] exact_select_s2;
+  logic [NSTATE-1:0] exact_decided_s2;
 
   ag_vit_acs #(
       .PAIR_METRIC_W(PAIR_METRIC_W),
@@ -43,7 +44,8 @@ module ag_vit_acs_formal #(
       .vit_pair_metric_s2(vit_pair_metric_s2),
       .exact_metric_s3   (exact_metric_s3),
       .exact_lowest_s3   (exact_lowest_s3),
-      .exact_select_s2   (exact_select_s2)
+      .exact_select_s2   (exact_select_s2),
+      .exact_decided_s2  (exact_decided_s2)
   );
 
   // START AND BRANCH METRIC BOUND
@@ -59,7 +61,7 @@ module ag_vit_acs_formal #(
   end
 
   // SPREAD OF THE EXACT METRICS
-  // Proved by the spread task on the same exact model, assumed here.
+  // The spread task proves this on the same exact model.
   always_comb begin
     assume (exact_lowest_s3 < (1 << METRIC_W));
     for (int state = 0; state < NSTATE; state++) begin

@@ -1,8 +1,7 @@
 module ag_vit_exact_acs #(
     parameter int PAIR_METRIC_W = 8,
     parameter int METRIC_W = 12,
-    parameter int EXACT_W = METRIC_W + 2,
-    parameter bit REBASE = 1  // else subtract the minimum itself
+    parameter int EXACT_W = METRIC_W + 2
 ) (
     input  logic                        clk,
     input  logic                        vit_enable,
@@ -10,7 +9,8 @@ module ag_vit_exact_acs #(
     input  logic [52*PAIR_METRIC_W-1:0] vit_pair_metric_s2,
     output logic [      10*EXACT_W-1:0] exact_metric_s3,
     output logic [         EXACT_W-1:0] exact_lowest_s3,
-    output logic [                67:0] exact_select_s2
+    output logic [                67:0] exact_select_s2,
+    output logic [                 9:0] exact_decided_s2     // some candidate won
 );
 
   localparam int NSTATE = 10;
@@ -70,7 +70,6 @@ module ag_vit_exact_acs #(
   // the lowest candidate wins a tie. After each step the metrics drop by the
   // minimum rounded down to a multiple of 2^METRIC_W, which keeps them small
   // and leaves their low METRIC_W bits, and every difference, unchanged.
-  // Without REBASE they drop by the minimum, so the smallest is zero.
   logic [NSTATE-1:0][EXACT_W-1:0] metric;
   logic [NPATH-1:0][EXACT_W-1:0] candidate;
   logic [NSTATE-1:0][EXACT_W-1:0] best;
@@ -103,15 +102,21 @@ module ag_vit_exact_acs #(
   end
 
   always_comb begin
-    for (int state = 0; state < NSTATE; state++) best[state] = '0;
+    for (int state = 0; state < NSTATE; state++) begin
+      best[state] = '0;
+      exact_decided_s2[state] = 1'b0;
+    end
     for (int path = 0; path < NPATH; path++) begin
-      if (exact_select_s2[path]) best[PATHS[path*32+:8]] = candidate[path];
+      if (exact_select_s2[path]) begin
+        best[PATHS[path*32+:8]] = candidate[path];
+        exact_decided_s2[PATHS[path*32+:8]] = 1'b1;
+      end
     end
     floor = best[0];
     for (int state = 1; state < NSTATE; state++) begin
       if (best[state] < floor) floor = best[state];
     end
-    rebase = REBASE ? {floor[EXACT_W-1:METRIC_W], {METRIC_W{1'b0}}} : floor;
+    rebase = {floor[EXACT_W-1:METRIC_W], {METRIC_W{1'b0}}};
   end
 
   // The smallest metric is kept with them, so a checker needs no search.

@@ -16,12 +16,12 @@ module ag_vit_spread_formal #(
   logic [NSTATE*EXACT_W-1:0] exact_metric_s3;
   logic [EXACT_W-1:0] exact_lowest_s3;
   logic [67:0] exact_select_s2;
+  logic [NSTATE-1:0] exact_decided_s2;
 
   ag_vit_exact_acs #(
       .PAIR_METRIC_W(PAIR_METRIC_W),
       .METRIC_W     (METRIC_W),
-      .EXACT_W      (EXACT_W),
-      .REBASE       (0)
+      .EXACT_W      (EXACT_W)
   ) u_exact (
       .clk               (clk),
       .vit_enable        (vit_enable),
@@ -29,7 +29,8 @@ module ag_vit_spread_formal #(
       .vit_pair_metric_s2(vit_pair_metric_s2),
       .exact_metric_s3   (exact_metric_s3),
       .exact_lowest_s3   (exact_lowest_s3),
-      .exact_select_s2   (exact_select_s2)
+      .exact_select_s2   (exact_select_s2),
+      .exact_decided_s2  (exact_decided_s2)
   );
 
   // START AND BRANCH METRIC BOUND
@@ -47,13 +48,23 @@ module ag_vit_spread_formal #(
     end
   end
 
+  // Every state has a winning candidate, as the select task proves for any
+  // metrics. Without this the solver has to rebuild the transitivity of the
+  // comparisons at every step, and the task runs far longer.
+  always_comb begin
+    assume (&exact_decided_s2);
+  end
+
   // SPREAD
   // Every state reaches every state in two words, so no metric exceeds the
-  // minimum, which is zero here, by more than two largest path metrics.
+  // minimum by more than two largest path metrics. The rebased minimum stays
+  // below 2^METRIC_W.
   always_comb begin
     if (started) begin
+      assert (exact_lowest_s3 < (1 << METRIC_W));
       for (int state = 0; state < NSTATE; state++) begin
-        assert (exact_metric_s3[state*EXACT_W+:EXACT_W] <= SPREAD_MAX);
+        assert (exact_metric_s3[state*EXACT_W+:EXACT_W] >= exact_lowest_s3);
+        assert (exact_metric_s3[state*EXACT_W+:EXACT_W] <= exact_lowest_s3 + SPREAD_MAX);
       end
     end
   end

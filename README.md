@@ -80,7 +80,7 @@ make lint test elab
 | `lint` | Verilator `-Wall` and slang on the variant S build, Verible format check |
 | `test` | Model unit tests, the Viterbi unit testbench and every top-level test |
 | `elab` | Yosys reads the design and checks for latches, initial values, loops, undriven and multiply driven nets |
-| `formal-vit` | SymbiYosys proof of the modulo metric comparison |
+| `formal`, `formal-vit` | SymbiYosys proof of the modulo metric comparison, three tasks that run in parallel under `make -j` |
 | `synth-vit` | ASAP7 synthesis and timing of `ag_vit` alone |
 | `synth` | ASAP7 synthesis and timing of the whole variant S design |
 | `ber` | BER over a million bits against the floating-point twin |
@@ -102,7 +102,7 @@ set up yet).
 | ACS loop slack at 2.35 ns, slow corner | one cycle | +1,152 ps in the full design, +1,113 ps alone | `make synth`, `make synth-vit` |
 | Cells, variant S | about 65,000 | 76,552 (`ag_vit` 25,838, `ag_eq` 27,153, `ag_tr` 11,423) | `make synth` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases, 82,416 bundles | `make test-vit` |
-| Modulo comparison proof | proved | spread and order tasks proved by k-induction, link task undecided | `make formal-vit` |
+| Modulo comparison proof at W = 12 | proved | select, spread and order tasks proved, unbounded, in 382 s and 404 s wall over two runs of `make -j3` on 8 shared cores | `make formal-vit` |
 | Mutants (29 rows, one left the table because it does not build) | every row killed or proved equivalent, at most two waived | 20 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), 2 waived, 4 survive | `make mutants` |
 | CI wall time of `make lint test elab` | about 10 minutes | 337 s on 8 cores, from a clean clone | `.ci/run` |
 
@@ -118,7 +118,6 @@ the build, and the test runner reads this list.
 - `mutants` Four rows survive. M21, M26 and M27 in `ag_tr_sync.v` change the start values of the sync tracker (the reset value of the good-sync count, and the miss count and event flag loaded while disabled). No test starts a run in a state where they show, and eqy cannot prove them at unit level because `regs_enable` is free there. M22 in `ag_eq.v` runs a partial-sum loop one group past its end, which writes nothing; its eqy proof did not finish in 20 minutes.
 - The phase lock flag can stay set while the loop slips slowly (2 of 120 runs in the closed-loop study of the timing notes), because the criterion only bounds the sync spacing error.
 - The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
-- `formal-vit` fails: the link task, which carries the spread bound from the normalized model to the rebased one, is undecided. It is not in CI yet.
 - Area is over the budget: 76,552 cells against about 65,000 before the LMS is added. `ag_vit` has 25,838 cells against about 18,000 and `ag_eq` 27,153 against about 25,000 with its LMS.
 - Adaptation (delayed block LMS and level update) is specified but not built. The coefficients and levels are fixed between commits.
 - Variant A (NCO, interpolators, regrouper) is specified but not built, and its build fails to elaborate on purpose.
