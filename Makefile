@@ -10,7 +10,7 @@ RTL_A_F := rtl/ag_prml_a.f
 TOP := ag_prml_top
 HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-model-targets
+.PHONY: all lint lint-verilator lint-slang lint-format elab formal test test-model test-model-targets
 
 all: lint test elab
 
@@ -33,6 +33,9 @@ elab:
 	mkdir -p $(BUILD)/elab
 	AG_VARIANT=s yosys -q -l $(BUILD)/elab/yosys_s.log -c syn/elab.tcl
 	AG_VARIANT=a yosys -q -l $(BUILD)/elab/yosys_a.log -c syn/elab.tcl
+
+# FORMAL
+formal: formal-vit
 
 # TESTS
 test: test-model test-model-targets test-vit test-interp test-top
