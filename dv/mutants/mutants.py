@@ -5,6 +5,7 @@ fault planted in a copy of the RTL to show that its catching test fails.
 The product RTL never contains them and has no switch for them.
 
   mutants.py draw N      add N rows drawn with shuf from units not yet drawn
+  mutants.py draw N FILE..  add N rows drawn from new files of units already drawn
   mutants.py run NAME..  run the rows of the named units or row ids, each on its own copy
 """
 
@@ -56,6 +57,7 @@ SKIP = re.compile(
 # CATCHING TEST OF EACH UNIT, with the target that builds it
 UNIT_TEST = {
     "vit": ("vit-build", "test-vit"),
+    "interp": ("interp-build", "test-interp"),
 }
 DEFAULT_TEST = ("tb-build", "test-top-func")
 
@@ -65,11 +67,11 @@ def unit_of(path):
     return match.group(1) if match else None
 
 
-def candidates(units):
+def candidates(units, files=()):
     rows = []
     for path in sorted((ROOT / "rtl").glob("ag_*.v")):
         unit = unit_of(path)
-        if unit not in units:
+        if unit not in units and str(path.relative_to(ROOT)) not in files:
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//")[0]
@@ -107,11 +109,13 @@ def shuf(lines, count, seed):
     return result.stdout.splitlines()
 
 
-def draw(count, units):
+def draw(count, names):
     table = read_table()
     drawn_units = {row[1] for row in table}
-    units = [u for u in units if u not in drawn_units]
-    pool = candidates(units)
+    drawn_files = {row[3] for row in table}
+    files = [n for n in names if n.endswith(".v") and n not in drawn_files]
+    units = [u for u in names if not u.endswith(".v") and u not in drawn_units]
+    pool = candidates(units, files)
     keyed = ["\t".join(map(str, row)) for row in pool]
     control = [k for k in keyed if k.split("\t")[1] == "control"]
     data = [k for k in keyed if k.split("\t")[1] == "data"]
