@@ -188,8 +188,9 @@ Every run starts the design's registers from random values
        defect sets DEFECT_END. Counters preset to the top or one below
        it: CNT_SAT and ``irq`` at the step to the top, none at steps that
        stay there. CNT_DROP cleared and written while ``tready`` is low,
-       so that the clear or write meets a drop, and written near the top
-       until drops saturate it.
+       so that the clear or write meets a drop, written near the top
+       until drops saturate it, and written to one below the top, where
+       the drop at the write edge itself must set CNT_SAT.
    * - ``status_snapshot``
      - TAKE while disabled against the committed sets and the current
        registers. Under traffic, with the loops off and then adapting,

@@ -636,6 +636,20 @@ class ag_test_status_counters extends ag_test_status;
               "INT_STATUS %h after drops took CNT_DROP to the top", value));
     for (int bit_index = 0; bit_index < AG_NIRQ; bit_index++)
       if (value[bit_index]) ag_cover::hit($sformatf("irq_bit_%0d", bit_index));
+
+    // One below the top, written while a drop steps the counter at every
+    // edge. The step at the write edge itself must set CNT_SAT.
+    env.sink.mode = AG_READY_HOLD_LOW;
+    env.wait_edges(30);
+    env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_CNT_SAT);
+    drop_write(1'b0, MaxCount - 1, drops_first, drops_last);
+    env.wait_edges(30);
+    env.sink.mode = AG_READY_ALWAYS;
+    env.wait_edges(20);
+    env.read_check(AG_REG_CNT_DROP, MaxCount, "CNT_DROP written one below the top during drops");
+    env.read_ok(AG_REG_INT_STATUS, value);
+    env.check(value[AG_IRQ_CNT_SAT], $sformatf(
+              "INT_STATUS %h: no CNT_SAT after a write of 0xFFFFFFFE during drops", value));
     stop_run();
   endtask
 
