@@ -89,8 +89,7 @@ Results
 
 The table gives the figures of ``make synth`` at the slow corner with
 ideal clocks and no wire load. Slack is that of the worst setup path ending
-in the unit. The build does not contain the coefficient and level
-adaptation yet, so ``ag_eq`` holds only the FIR.
+in the unit.
 
 .. list-table::
    :header-rows: 1
@@ -106,58 +105,72 @@ adaptation yet, so ``ag_eq`` holds only the FIR.
      - 6,795.0 (``pclk``)
      -
    * - ``ag_regs``
-     - 5,502
-     - 1,055
-     - 1,287.0
+     - 13,186
+     - 2,332
+     - 779.8
      -
    * - ``ag_cond``
-     - 4,144
+     - 4,176
      - 329
-     - 1,160.3
+     - 1,208.1
      -
    * - ``ag_tr``
-     - 11,344
-     - 471
-     - 807.3
+     - 11,496
+     - 472
+     - 795.0
      -
    * - ``ag_eq``
-     - 27,153
-     - 1,322
-     - 636.3
+     - 64,327
+     - 4,375
+     - 826.2
      - 25,000 with LMS
    * - ``ag_lvl``
-     - 1,982
-     - 224
-     - 1,524.0
+     - 16,390
+     - 1,490
+     - 636.0
      -
    * - ``ag_vit``
-     - 25,838
+     - 23,648
      - 1,243
-     - 1,144.4
+     - 1,133.3
      - 18,000
    * - ``ag_out``
      - 152
      - 27
-     - 1,672.2
+     - 1,674.0
      -
    * - top level
      - 9
      - 4
-     - 1,630.8
+     - 1,572.1
      -
    * - Total
-     - 76,473
-     - 4,773
-     - 636.3
+     - 133,733
+     - 10,370
+     - 636.0
      - 65,000
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
-``ag_vit`` (path metric register back to a path metric register) arrives
-at 1,178.8 ps and has 1,152.3 ps of slack. The total is over the cell budget
-of the architecture by 11,473 cells before the adaptation is added, with
-``ag_vit`` and ``ag_eq`` the largest overruns. Two runs on the same
-``ag_vit`` source, with other units changed in between, gave 24,133 and
-25,838 cells for it, so counts should be compared with that spread in mind.
+``ag_vit`` (path metric register back to a path metric register) has
+1,133.3 ps of slack. The worst path of the design is the level accumulator
+loop of ``ag_lvl``, from an accumulator through its shift, the borrow
+compare and the sum back to the accumulator (1,679 ps). The coefficient
+accumulators of ``ag_eq`` subtract both scaled updates before the marker
+of the input word picks one, so the marker only drives the last
+multiplexer. The worst path of ``ag_eq`` is the gain stage, from
+``regs_enable`` and the marker through the live MU into the scaled updates
+(1,516 ps), and the snapshot copy of ``eq_coef_live`` in ``ag_regs`` has
+779.8 ps of slack.
+
+The total is over the cell budget of the architecture by 68,733 cells.
+``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,327 with the LMS,
+which includes the delay lines of 29 conditioned and 25 equalized words
+that the gaps of variant A need. ``ag_lvl`` grew from 1,982 to 16,390
+cells with the 16 one-cycle level loops and its own delay line of 22
+words. Runs on the same
+``ag_vit`` source, with other units changed in between, gave between
+23,648 and 26,317 cells for it, so counts should be compared with that
+spread in mind.
 
 The netlist has no latch. Registers without a reset are the data pipelines
 of ``ag_eq`` and ``ag_vit``, the path metrics and survivors of ``ag_vit``

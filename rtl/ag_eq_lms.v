@@ -70,8 +70,8 @@ module ag_eq_lms (
   integer                             tap;
   integer                             scale_tap;
   integer                             reset_tap;
-  reg     [             UPDATE_W-1:0] update;
-  reg     [               DIFF_W-1:0] diff;
+  reg     [        AG_COEF_ACC_W-1:0] live_acc;
+  reg     [        AG_COEF_ACC_W-1:0] commit_acc;
   reg     [        AG_COEF_ACC_W-1:0] acc;
   reg     [              ROUND_W-1:0] rounded;
 
@@ -89,6 +89,22 @@ module ag_eq_lms (
       round = (mu != {AG_MU_W{1'b0}}) && wide[{1'b0, mu}-5'd1];
       shifted = $signed(wide) >>> mu;
       lms_gain = shifted + {{(UPDATE_W - 1) {1'b0}}, round};
+    end
+  endfunction
+
+  // Subtract one scaled update from an accumulator and saturate.
+  function [AG_COEF_ACC_W-1:0] lms_step;
+    input [AG_COEF_ACC_W-1:0] current;
+    input [UPDATE_W-1:0] step;
+    reg [DIFF_W-1:0] difference;
+    begin
+      difference = {current[AG_COEF_ACC_W-1], current} -
+          {{(DIFF_W - UPDATE_W) {step[UPDATE_W-1]}}, step};
+      if (difference[DIFF_W-1] != difference[DIFF_W-2]) begin
+        lms_step = difference[DIFF_W-1] ? ACC_MIN : ACC_MAX;
+      end else begin
+        lms_step = difference[AG_COEF_ACC_W-1:0];
+      end
     end
   endfunction
 
@@ -156,21 +172,18 @@ module ag_eq_lms (
   assign eq_apply = eq_advance && (eq_load_words_q == READY_WORDS);
 
   // ACCUMULATORS AND LIVE COEFFICIENTS
+  // Both candidates are subtracted and saturated before the marker of the
+  // input word picks one, which keeps the marker out of the adder.
   always @* begin
     for (tap = 0; tap < AG_NTAP; tap = tap + 1) begin
       acc = eq_acc_q[tap*AG_COEF_ACC_W+:AG_COEF_ACC_W];
-      update = eq_mark_adapt ? eq_update_commit_q[tap*UPDATE_W+:UPDATE_W] :
-          eq_update_live_q[tap*UPDATE_W+:UPDATE_W];
-      diff = {acc[AG_COEF_ACC_W-1], acc} - {{(DIFF_W - UPDATE_W) {update[UPDATE_W-1]}}, update};
+      live_acc = lms_step(acc, eq_update_live_q[tap*UPDATE_W+:UPDATE_W]);
+      commit_acc = lms_step(acc, eq_update_commit_q[tap*UPDATE_W+:UPDATE_W]);
 
       if (eq_load) begin
         acc = {regs_coef[tap*AG_COEF_W+:AG_COEF_W], {AG_COEF_ACC_SHIFT{1'b0}}};
       end else if (eq_apply) begin
-        if (diff[DIFF_W-1] != diff[DIFF_W-2]) begin
-          acc = diff[DIFF_W-1] ? ACC_MIN : ACC_MAX;
-        end else begin
-          acc = diff[AG_COEF_ACC_W-1:0];
-        end
+        acc = eq_mark_adapt ? commit_acc : live_acc;
       end
       eq_acc_next[tap*AG_COEF_ACC_W+:AG_COEF_ACC_W] = acc;
 
