@@ -34,8 +34,11 @@ elab:
 	AG_VARIANT=s yosys -q -l $(BUILD)/elab/yosys_s.log -c syn/elab.tcl
 	AG_VARIANT=a yosys -q -l $(BUILD)/elab/yosys_a.log -c syn/elab.tcl
 
-# FORMAL
-formal: formal-vit
+# FORMAL, every proof task in parallel
+FORMAL_JOBS ?= 3
+
+formal:
+	@dv/run_test.sh formal $(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-vit formal-interp
 
 # TESTS
 test: test-model test-model-targets test-vit test-interp test-top
@@ -62,12 +65,14 @@ TB_FUNC_TESTS := e2e_directed e2e_random latency backpressure commit blank asym 
 
 .PHONY: test-top-func mutants summary
 
+# Stops starting tests after the first failure, because one failure kills a
+# mutant.
 test-top-func:
 	$(MAKE) --no-print-directory tb-build
-	$(MAKE) --no-print-directory -k -j $(TB_JOBS) $(addprefix tb-run-,$(TB_FUNC_TESTS))
+	$(MAKE) --no-print-directory -j $(TB_JOBS) $(addprefix tb-run-,$(TB_FUNC_TESTS))
 
 # MUTANTS, rows of the units whose own tests pass
-MUTANT_UNITS := vit cond tr eq lvl out regs apb_bridge sync rst prml
+MUTANT_UNITS := vit cond tr eq lvl out regs apb_bridge sync rst prml interp
 
 mutants:
 	@dv/run_test.sh mutants $(PYTHON) dv/mutants/mutants.py run $(MUTANT_UNITS)

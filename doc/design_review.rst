@@ -41,7 +41,8 @@ of them pass.
      - high
      - Correction applied through the spacing, spacing clamped to
        [1.0, NCO_MAX].
-     - not built yet (variant A)
+     - ``make formal-interp`` (no drop or duplicate with the correction
+       free), ``test-interp`` boundary and dense cases
    * - R4
      - Reset of one domain alone. After ``presetn`` a stale acknowledge
        looked like a new answer, a one-cycle ``rst_n`` could be missed, and

@@ -197,9 +197,10 @@ A run is the time between setting and clearing CTRL.ENABLE.
 - A new run starts with every unit in its reset state and every shadowed
   group at its committed value. Nothing of an earlier run reaches a later
   one.
-- Status flags that fall because of the clear (DEFECT, FREQ_LOCK,
-  PHASE_LOCK) set their interrupt bits (DEFECT_END, LOCK) as any other
-  change does. Writing ENABLE = 1 while enabled has no effect.
+- A DEFECT flag that falls because of the clear sets DEFECT_END as any
+  other change does. A PHASE_LOCK that falls because of the clear sets no
+  LOCK_LOSS, because ENABLE is already low (Interrupts). Writing
+  ENABLE = 1 while enabled has no effect.
 
 Variant A
 ~~~~~~~~~
