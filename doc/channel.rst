@@ -230,6 +230,31 @@ The block captures all zeros at edges 0 and 1. A word captured at edge e
 was therefore sampled with W_(e-4), and the DCO words of edges up to m - 1
 fix every word captured up to edge m + 3.
 
+Fixed-rate ADC (variant A)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In variant A there is no DCO. The ADC samples at 1.6 GS/s, which is the
+model above with the code held at 15000 on every cycle, so the rule needs
+no DCO state at all. ADC sample j (lane q = j mod 4 of cycle m = j div 4)
+is taken at::
+
+   t_j = 625000 * j
+
+femtoseconds from edge 0, and its value is code_j of the integer rule
+above with that t_j. The channel start, the table, the interpolation, the
+noise index j and the word layout on ``adc_data`` are those of variant S,
+so word m is driven just after edge m + 1 and captured at edge m + 2. We
+use this for every channel rate from 0.8 to 1.55 Gbit/s and offsets of
+±4%, where the bit period ranges from 620,347 to 1,302,083 fs. The noise
+file is sized for the DCO at its top code and therefore covers the fixed
+rate with room to spare.
+
+``frontend.fixed_rate_words(channel, count)`` returns the words of cycles
+0 to count - 1, and ``frontend.FixedFrontEnd`` hands them out edge by edge
+as the block captures them. The testbench checks its own ADC against the
+Python one through the bridge call ``fe_sample_fixed`` (channel handle and
+cycle count), which returns the packed word of every cycle from edge 0.
+
 Files for the testbench
 -----------------------
 
@@ -284,6 +309,11 @@ captured at edge e depends on ``dco_word`` at edge e - 4, so with a model
 delay of L edges a block can hold up to L + 4 words. The front end refuses
 to sample a word whose DCO word is not yet known.
 
+In variant A the loop closes inside the block, so the front end only
+supplies the fixed-rate words. ``ber.run_model_a`` sets CTRL.ENABLE at
+edge 1 and pushes the captured words edge by edge, in blocks of 4,096
+edges, into the model's ``push_cycles``.
+
 Floating-point twin
 -------------------
 
@@ -307,6 +337,16 @@ block. Everything behind the ADC is real-valued:
 
 Lock thresholds, windows, gains and the defect detector use the register
 values of the bit-exact model.
+
+The variant A twin (``twin.TwinA``) takes the same 7-bit ADC words as the
+bit-exact model, since the instants are fixed. Its NCO keeps real
+positions, steps and corrections, clamps the spacing to [1.0, NCO_MAX]
+without rounding, and interpolates with the exact cubic Lagrange basis at
+the real fractional position, without the 64-phase table, rounding or
+saturation. Its loop keeps a real step, with the signs of variant A and a
+fine event correction of exactly ``err / 15456`` of the step, three words
+after the event. It runs on the same cycles as the bit-exact model, so
+the loop delay is the same 13 cycles.
 
 Equalizer coefficients for a channel
 ------------------------------------
@@ -345,3 +385,9 @@ with the register reset values and the MMSE coefficients of the channel.
   unaligned frames, the bits left out and the RMS timing error of the
   samples from the first counted frame on, measured against the bit
   centres.
+
+``--variant a --rate R`` runs variant A on a channel of nominal rate R
+(bit/s) with NCO_INIT at the nominal step of R, the Q2.14 value of
+1.6e9 / R rounded to the nearest integer. Its timing error is taken from
+the positions of the model's own NCO (interpolator notes, "Timing
+error").

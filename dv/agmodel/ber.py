@@ -9,7 +9,9 @@ from . import constants as C
 from . import mmse
 from .channel import FRAME_BITS, SYNC_RUN, Channel, ChannelConfig
 from .cond import pack_adc
-from .frontend import DCO_RESET, SyncFrontEnd, dco_period_fs, run_closed_loop
+from .frontend import DCO_RESET, FixedFrontEnd, SyncFrontEnd, dco_period_fs, run_closed_loop
+from .interp import ONE
+from .interp_loop import positions_to_time_fs, timing_error
 
 PREAMBLE_FRAMES = 32
 TAIL_FRAMES = 2
@@ -18,8 +20,12 @@ SEARCH_FIRST = 64  # bits either side of the expected sync, first frame
 SEARCH_NEXT = 16  # bits either side of the previous alignment
 SYNC_MARGIN = 32  # bits compared either side of the sync
 STOP_MARGIN_BITS = 512  # closed loop stops this far before the end of the stream
+BLOCK_EDGES = 4096  # variant A edges per call
+ADC_RATE = 1_600_000_000  # variant A samples per second
 PRINTED = (
     "model",
+    "variant",
+    "rate",
     "timing",
     "snr_db",
     "ppm",
@@ -112,6 +118,83 @@ class TwinRunner:
 
     def lock_trace(self):
         return self.model.lock_trace()
+
+
+def nominal_step(rate):
+    """NCO_INIT of a nominal channel rate, Q2.14 ADC samples per bit."""
+    return (2 * ONE * ADC_RATE + rate) // (2 * rate)
+
+
+class ExactRunnerA(ExactRunner):
+    """The bit-exact stream model of variant A, fed one ADC word per edge."""
+
+    def __init__(self, coefficients, registers=None):
+        from .stream import StreamModel
+
+        config = {"variant": C.VARIANT_A}
+        config.update(mmse.register_values(coefficients))
+        config.update(registers or {})
+        self.model = StreamModel(config)
+        self.words = []
+        self.bits = []
+        self.phase_lock = []
+
+    def __call__(self, samples):
+        out = self.model.push_cycles(pack_adc(samples))
+        self.words.append(out["beat_word"])
+        self.bits.append(out["tdata"])
+        self.phase_lock.append(out["phase_lock"])
+
+    def sample_positions(self):
+        return self.model.sample_positions()
+
+
+class TwinRunnerA(TwinRunner):
+    def __init__(self, coefficients, registers=None):
+        from .twin import TwinA
+
+        self.model = TwinA(coefficients, registers)
+
+    def __call__(self, samples):
+        self.model.push_cycles(samples)
+
+    def sample_positions(self):
+        return self.model.sample_positions()
+
+
+def run_model_a(kind, channel, registers=None, from_reset=False):
+    """Variant A closed loop over the whole channel. Returns (runner, None).
+
+    CTRL.ENABLE is set at edge ENABLE_EDGE and NCO_INIT defaults to the
+    nominal step of the channel rate.
+    """
+    if from_reset:
+        real, integers = reset_coefficients()
+    else:
+        real, integers, _ = mmse.coefficients(channel)
+    values = {"NCO_INIT": nominal_step(channel.config.rate)}
+    values.update(registers or {})
+    if kind == "twin":
+        runner = TwinRunnerA(real, values)
+    elif kind == "exact":
+        runner = ExactRunnerA(integers, values)
+    else:
+        raise ValueError("model is twin or exact")
+    frontend = FixedFrontEnd(channel)
+    frontend.capture(ENABLE_EDGE + 1)
+    runner.start()
+    left = frontend.edges_left(STOP_MARGIN_BITS)
+    while left > 0:
+        count = min(left, BLOCK_EDGES)
+        runner(frontend.capture(count))
+        left -= count
+    return runner, None
+
+
+def sample_bits_a(runner, channel):
+    """Channel position in bits of every channel sample of a variant A run."""
+    positions = runner.sample_positions()
+    return (positions_to_time_fs(positions, ENABLE_EDGE) + channel.start_fs) / channel.bit_period_fs
 
 
 def reset_coefficients():
@@ -238,6 +321,7 @@ def measure(
     genie=False,
     preamble=PREAMBLE_FRAMES,
     from_reset=False,
+    variant=C.VARIANT_S,
 ):
     config = channel_config or ChannelConfig()
     config.frames = frames_for(bits, preamble)
@@ -247,23 +331,35 @@ def measure(
         config.start_fs = config.start_fs or dco_period_fs(DCO_RESET) // 2
     started = time.time()
     channel = Channel(config)
-    runner, frontend = run_model(kind, channel, registers, genie, from_reset)
+    if variant == C.VARIANT_A:
+        if genie:
+            raise ValueError("no genie timing in variant A")
+        runner, frontend = run_model_a(kind, channel, registers, from_reset)
+        positions = sample_bits_a(runner, channel)
+    else:
+        runner, frontend = run_model(kind, channel, registers, genie, from_reset)
+        positions = frontend.sample_positions().reshape(-1)
     detected_start, detected = runner.output()
 
     # The detector decision of sample index k belongs to the channel bit
     # sampled TARGET_DELAY samples earlier, which fixes the first search.
-    positions = frontend.sample_positions().reshape(-1)
     counted = range(preamble, preamble + math.ceil(bits / FRAME_BITS))
     first_bit = counted[0] * FRAME_BITS
     sample = int(np.searchsorted(positions, first_bit))
     guess = sample + mmse.TARGET_DELAY - first_bit
     report = count_errors(detected_start, detected, channel.bits, counted, guess)
 
-    timing = frontend.timing_error().reshape(-1)
+    if variant == C.VARIANT_A:
+        nco = runner.sample_positions()
+        timing = timing_error(nco, ENABLE_EDGE, channel.bit_period_fs, channel.start_fs)
+    else:
+        timing = frontend.timing_error().reshape(-1)
     settled = timing[sample:]
     rms = np.sqrt(np.mean(settled * settled)) if settled.size else np.nan
     report["rms_timing_error"] = float(rms)
     report["model"] = kind
+    report["variant"] = "A" if variant == C.VARIANT_A else "S"
+    report["rate"] = config.rate
     report["timing"] = "genie" if genie else "loop"
     report["snr_db"] = snr_db
     report["ppm"] = config.ppm
@@ -281,6 +377,10 @@ def main(argv=None):
     parser.add_argument("--snr", type=float, default=20.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ppm", type=int, default=0, help="channel rate offset")
+    parser.add_argument("--variant", choices=("s", "a"), default="s")
+    parser.add_argument(
+        "--rate", type=int, default=1_600_000_000, help="nominal channel rate in bit/s"
+    )
     parser.add_argument(
         "--genie",
         action="store_true",
@@ -303,10 +403,11 @@ def main(argv=None):
         args.bits,
         args.snr,
         args.seed,
-        channel_config=ChannelConfig(ppm=args.ppm),
+        channel_config=ChannelConfig(ppm=args.ppm, rate=args.rate),
         registers={"ADAPT": args.adapt},
         genie=args.genie,
         from_reset=args.from_reset,
+        variant=C.VARIANT_A if args.variant == "a" else C.VARIANT_S,
     )
     for key in PRINTED:
         value = report[key]

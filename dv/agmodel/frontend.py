@@ -13,6 +13,7 @@ SAMPLE_MIN = -64
 SAMPLE_MAX = 63
 FINE_SHIFT = 10  # log2 of FINE_PER_LSB
 CAPTURE_SPAN = DCO_LATENCY + ADC_LATENCY  # dco_word of edge e fixes the word captured at e + 4
+ADC_PERIOD_FS = 625000  # variant A, code 15000
 
 
 def dco_period_fs(code):
@@ -165,6 +166,45 @@ class SyncFrontEnd:
         """Offset of every sample from the nearest bit centre, in bits."""
         position = self.sample_positions() - 0.5
         return position - np.rint(position)
+
+
+def fixed_rate_words(channel, count, first_cycle=0):
+    """Variant A ADC: sample words of cycles first_cycle to first_cycle + count - 1.
+
+    ADC sample j is taken at j * ADC_PERIOD_FS from edge 0, which is the
+    DCO model held at code 15000.
+    """
+    index = np.arange(LANES * first_cycle, LANES * (first_cycle + count), dtype=np.int64)
+    value = channel.waveform_at(index * ADC_PERIOD_FS) + channel.noise(index)
+    return quantize(value).reshape(-1, LANES)
+
+
+class FixedFrontEnd:
+    """ADC of variant A at the fixed rate, edge by edge.
+
+    capture() returns the words the block captures at the next edges. Edge
+    e captures the word sampled in cycle e - 2, and edges 0 and 1 capture
+    zeros.
+    """
+
+    def __init__(self, channel):
+        self.channel = channel
+        self.edge = 0
+
+    def capture(self, count):
+        cycles = np.arange(self.edge, self.edge + count) - ADC_LATENCY
+        result = np.zeros((count, LANES), dtype=np.int64)
+        valid = cycles >= 0
+        if valid.any():
+            first = int(cycles[valid][0])
+            result[valid] = fixed_rate_words(self.channel, int(valid.sum()), first)
+        self.edge += count
+        return result
+
+    def edges_left(self, margin_bits=0):
+        """Further edges whose captured words end margin_bits before the channel does."""
+        stop_fs = self.channel.duration_fs - margin_bits * self.channel.bit_period_fs
+        return max(stop_fs // (LANES * ADC_PERIOD_FS) + ADC_LATENCY - 1 - self.edge, 0)
 
 
 def run_closed_loop(

@@ -98,10 +98,60 @@ error_power(start=0, stop=None), word_defect(start=0, stop=None)
     error_power covers the words decided so far, 0 to decided_words() - 1,
     which is every pushed word but the last twelve.
 
-The model predicts variant S. Variant A needs the interpolator and the
-cycle of every valid word, which the notes do not give yet, so
-push_words() refuses a variant A model. Its registers and output policy
-work in both variants.
+Variant A
+---------
+
+A variant A model is driven edge by edge, because the channel words depend
+on the NCO and the NCO on the loop. Edge k of a run is the k-th edge after
+the one that raised adc_en, so edge 1 captures ADC word 0 and the clearing
+edge captures the last one. push_words() refuses a variant A model.
+
+push_cycles(words, tready=None)
+    words are the 28-bit adc_data values captured at the next edges of
+    the run, one per edge (words[0] at edge "first_edge"). The model runs
+    ag_interp, ag_cond, ag_tr, the back end and the arrival of beats at
+    ag_out. With tready, index i giving m_axis_tready in the cycle after
+    the edge of words[i], it also runs the drop policy over those cycles.
+    Returns a dict:
+
+    - "first_edge": run edge of words[0]
+    - "first_word", "count": number of the first channel word that ag_cond
+      captured in this call, and how many it captured
+    - "word_edge": (n,) run edge at which ag_cond captured each new channel
+      word (interp_valid is high in the cycle before it)
+    - "nco_step", "nco_corr": (n,) tr_nco_step and tr_nco_corr loaded at
+      the loop step of each new word, EDGE_LOOP_A edges after its capture
+    - "freq_lock", "phase_lock", "defect", "clamp_min", "clamp_max",
+      "sync_miss", "integrator": (n,) as for push_words()
+    - "beat_word", "beat_edge", "tdata", "tuser", "nrz", "repair": beats
+      that arrived at ag_out at the pushed edges, with their arrival edge
+    - "axis" (with tready): the per-cycle result of output_cycles()
+
+    The loop closes in LOOP_DELAY_A (13) cycles, from an NCO step to the
+    first NCO step that uses the loop step of the word it completed.
+output_cycles(tready)
+    In variant A this runs the drop policy on the cycles that follow the
+    last cycle it has run, index c being the cycle after the next edge.
+    Beats arrive at the edges that push_cycles() reported, so within a run
+    those edges must have been pushed. After the clearing edge, between
+    runs and before the first run no beat arrives. push_cycles() with
+    tready calls it for the pushed edges, so a run passes tready either on
+    every push_cycles() call or to output_cycles() alone.
+sample_positions(), rms_timing_error(first_word, stop_word, enable_edge,
+period_fs, start_fs=0)
+    Q.14 position of every channel sample of the run from ADC sample 0 of
+    the run, and the RMS timing error of the samples of words first_word
+    to stop_word - 1 for a run that raised adc_en at front-end edge
+    enable_edge.
+
+In variant A the register-visible state after a call is that after the
+last pushed edge. An event of the channel word that ag_cond captured at
+run edge C is seen at edge C + 3 (STATUS.DEFECT), C + 7 (lock flags),
+C + 8 (clamp flags and CNT_SYNC_MISS), and a repair at the edge at which
+its beat arrives at ag_out. Interrupts, LOCK_WORDS, CNT_DEFECT and
+CNT_LOCK_LOSS follow their flag one edge later, as in variant S.
+QUAL_SUM, QUAL_COUNT, snapshots and state_at() are modelled in variant S
+only.
 
 The register-visible state after a call is the state at the edge that
 captured the last pushed word: an event of word n that happens at edge
@@ -134,9 +184,18 @@ import numpy as np
 from . import constants as C
 from .backend import BackEnd
 from .cond import Conditioner, unpack_adc
+from .interp_loop import (
+    DECISION_LAG,
+    EDGE_BEAT_A,
+    EDGE_LOCK_A,
+    EDGE_LOOP_A,
+    LOOP_DELAY_A,
+    InterpLoop,
+    rms_timing_error,
+)
 from .output import NrziEncoder, OutputPolicy, pack_tdata, pack_tuser
 from .regs import Registers, register_name, snapshot_copy
-from .timing import EDGE_LOCK, EDGE_LOOP, TimingLoop
+from .timing import EDGE_LOCK, EDGE_LOOP, NcoLoop, TimingLoop
 
 # EDGE OFFSETS FROM THE CAPTURE EDGE, variant S
 OFFSET_DEFECT = C.LAT_COND
@@ -267,6 +326,15 @@ class StreamModel:
         self.snap_word = None
         self.trace = []
         self.trace_base = 0
+        self.interp = None
+        self.word_edge = np.zeros(0, dtype=np.int64)
+        self.word_plock = np.zeros(0, dtype=np.int64)
+        self.fresh = []
+        self.arrival_edges = deque()
+        self.clamp_done = 0
+        self.policy_edge = 0
+        self.status_edge_done = 0
+        self.repair_edges = deque()
 
     def _build_units(self):
         static = self.regs.static
@@ -274,15 +342,26 @@ class StreamModel:
         self.cond = Conditioner(
             committed["loop_gain"], static["DEFECT_LEVEL"], static["DEFECT_TIME"]
         )
-        self.timing = TimingLoop(
-            committed["loop_gain"],
-            static["LOCK_CFG"],
-            static["LOCK_TIME"],
-            static["DCO_INIT"],
-            static["DCO_MIN"],
-            static["DCO_MAX"],
-            static["PREFILTER"],
-        )
+        if self.variant == C.VARIANT_A:
+            self.timing = NcoLoop(
+                committed["loop_gain"],
+                static["LOCK_CFG"],
+                static["LOCK_TIME"],
+                static["NCO_INIT"],
+                static["NCO_MAX"],
+                static["PREFILTER"],
+            )
+            self.interp = InterpLoop(self._channel_word, static["NCO_INIT"], static["NCO_MAX"])
+        else:
+            self.timing = TimingLoop(
+                committed["loop_gain"],
+                static["LOCK_CFG"],
+                static["LOCK_TIME"],
+                static["DCO_INIT"],
+                static["DCO_MIN"],
+                static["DCO_MAX"],
+                static["PREFILTER"],
+            )
         self.back_end = BackEnd(committed, static["TARGET"])
         self.nrzi = NrziEncoder()
 
@@ -290,11 +369,15 @@ class StreamModel:
         self.regs.start_run()
         self._clear_run()
         self._build_units()
+        if self.variant == C.VARIANT_A:
+            self.arrived = deque()
 
     def stop_run(self):
         """CTRL.ENABLE cleared, after the word of the clearing edge was pushed."""
         # The miss of word E - 7 is counted at the edge after the clearing edge E.
         late = self.edges - OFFSET_SYNC_MISS
+        if self.variant == C.VARIANT_A:
+            late = -1
         if self.regs.enable and late >= 0 and self._history("sync_miss", late, late + 1).any():
             self.regs.count("CNT_SYNC_MISS")
         self.regs.stop_run()
@@ -363,6 +446,162 @@ class StreamModel:
         out["clamp_max"] = timing["clamp_max"]
         out["sync_miss"] = timing["sync_miss"]
         return out
+
+    def push_cycles(self, words, tready=None):
+        """Variant A, see the module notes."""
+        if not self.regs.enable:
+            raise RuntimeError("push_cycles outside a run")
+        if self.variant != C.VARIANT_A:
+            raise ValueError("push_cycles drives a variant A model, use push_words")
+        rows = unpack_adc(words).tolist()
+        if tready is not None and len(tready) != len(rows):
+            raise ValueError("%d tready values for %d edges" % (len(tready), len(rows)))
+        first_edge = self.interp.edge_count + 1
+        first = self.words
+        self.fresh = []
+        for row in rows:
+            self.interp.edge(row)
+        last_edge = self.interp.edge_count
+        fresh = self.fresh
+        count = len(fresh)
+
+        # Back end on the new channel words
+        y = np.array([item["y"] for item in fresh], dtype=np.int64).reshape(-1, C.NLANE)
+        defect = np.array([item["defect"] for item in fresh], dtype=np.uint8)
+        marker = np.array([item["marker"] for item in fresh], dtype=np.uint8)
+        mask = np.array([item["mask"] for item in fresh], dtype=np.int64)
+        bundles = self.back_end.run(y, defect, marker, mask)
+        for key in self.bundles:
+            source = bundles["bits"] if key == "nrz" else bundles[key]
+            self.bundles[key] = np.concatenate([self.bundles[key], source])
+
+        names = ("nco_step", "nco_corr", "freq_lock", "phase_lock", "clamp_min", "clamp_max",
+                 "sync_miss", "integrator")
+        out = {name: np.array([item[name] for item in fresh], dtype=np.int64) for name in names}
+        out["defect"] = defect.astype(np.int64)
+        out["word_edge"] = np.array([item["edge"] for item in fresh], dtype=np.int64)
+        self.word_edge = np.concatenate([self.word_edge, out["word_edge"]])
+        self.word_plock = np.concatenate([self.word_plock, out["phase_lock"]])
+        self._append_history(defect, {name: out[name] for name in names if name in self.history}
+                             | {"dco": out["nco_step"]})
+        self.repairs.extend(bundles["repair"].tolist())
+
+        # Clamp flags of the loop steps taken up to the last edge
+        loaded = int(np.searchsorted(self.word_edge + EDGE_LOOP_A, last_edge, side="right"))
+        if loaded > self.clamp_done:
+            self.regs.clamp(
+                self._history("clamp_min", self.clamp_done, loaded).any(),
+                self._history("clamp_max", self.clamp_done, loaded).any(),
+            )
+            self.clamp_done = loaded
+        self.regs.word_count = self.words & 0xFFFFFFFF
+
+        out.update(self._release_beats_a(last_edge))
+        self._status_edges_a(last_edge)
+        out["first_edge"] = first_edge
+        out["first_word"] = first
+        out["count"] = count
+        if tready is not None:
+            out["axis"] = self.output_cycles(tready)
+        return out
+
+    def _channel_word(self, samples, edge):
+        """ag_cond captures channel word n at run edge edge."""
+        n = self.words
+        marker = 0
+        mask = 0
+        if n in self.markers:
+            marker = 1
+            mask = self.markers.pop(n)
+            self.regs.commit_word = n & 0xFFFFFFFF
+            self.regs.marker_request = 0
+            self.marked_words.append(n)
+        cond = self.cond.run([samples], np.array([marker], dtype=np.uint8), mask)
+        y = cond["y"][0].tolist()
+        defect = int(cond["defect"][0])
+        result = self.timing.step(y, defect, marker, mask)
+        self.words += 1
+        result.update({"y": y, "defect": defect, "marker": marker, "mask": mask, "edge": edge})
+        self.fresh.append(result)
+        return result["nco_step"], result["nco_corr"]
+
+    def _release_beats_a(self, last_edge):
+        """Beats whose bundle reaches ag_out at run edges up to last_edge."""
+        available = self.bundles["word"]
+        if available.size == 0:
+            beats = self._empty_beats()
+            beats["beat_edge"] = np.zeros(0, dtype=np.int64)
+            return beats
+        arrival = self.word_edge[available + DECISION_LAG] + EDGE_BEAT_A
+        count = int(np.searchsorted(arrival, last_edge, side="right"))
+        taken = {key: value[:count] for key, value in self.bundles.items()}
+        self.bundles = {key: value[count:] for key, value in self.bundles.items()}
+        arrival = arrival[:count]
+        words = taken["word"]
+
+        # NOLOCK is tr_phase_lock in the cycle before the arrival edge
+        shown = np.searchsorted(self.word_edge + EDGE_LOCK_A, arrival - 1, side="right") - 1
+        plock = np.where(shown >= 0, self.word_plock[np.maximum(shown, 0)], 0)
+        nrzi = self.nrzi.encode(taken["nrz"])
+        tdata = pack_tdata(nrzi)
+        tuser = pack_tuser(taken["defect"], 1 - plock, taken["marker"])
+        if count:
+            self.beats_out = int(words[-1]) + 1
+        if taken["marker"].any():
+            self.regs.marker_done()
+        self.repair_edges.extend(arrival[taken["repair"] > 0].tolist())
+        if self.keep_beats:
+            for word, data, user, edge in zip(
+                words.tolist(), tdata.tolist(), tuser.tolist(), arrival.tolist()
+            ):
+                self.arrived.append((data, user, word))
+                self.arrival_edges.append(edge)
+        return {
+            "beat_word": words,
+            "beat_edge": arrival,
+            "tdata": tdata,
+            "tuser": tuser,
+            "nrz": taken["nrz"],
+            "repair": taken["repair"],
+        }
+
+    def _status_edges_a(self, last_edge):
+        """Status flags and counters of run edges up to last_edge."""
+        first = self.status_edge_done + 1
+        if last_edge < first:
+            return
+        regs = self.regs
+        edges = np.arange(first, last_edge + 1)
+        captured = self.word_edge
+        defect_word = np.searchsorted(captured + OFFSET_DEFECT, edges, side="right") - 1
+        lock_word = np.searchsorted(captured + EDGE_LOCK_A, edges, side="right") - 1
+        count_before = np.searchsorted(captured, edges, side="left")
+        defect = self.history["defect"]
+        freq = self.history["freq_lock"]
+        phase = self.history["phase_lock"]
+        miss_edges = set((captured[self.history["sync_miss"] > 0] + EDGE_LOOP_A).tolist())
+
+        for index, edge in enumerate(edges.tolist()):
+            word = int(defect_word[index])
+            flag_defect = int(defect[word]) if word >= 0 else 0
+            word = int(lock_word[index])
+            flags = (int(freq[word]), int(phase[word])) if word >= 0 else (0, 0)
+            regs.status_edge(flag_defect, flags[0], flags[1], word_count=int(count_before[index]))
+            if edge in miss_edges:
+                regs.count("CNT_SYNC_MISS")
+            while self.repair_edges and self.repair_edges[0] <= edge:
+                self.repair_edges.popleft()
+                regs.count("CNT_REPAIR")
+        self.status_edge_done = last_edge
+
+    def sample_positions(self):
+        """Q.14 position of every channel sample of the run (variant A)."""
+        return np.asarray(self.interp.positions, dtype=np.int64)
+
+    def rms_timing_error(self, first_word, stop_word, enable_edge, period_fs, start_fs=0):
+        return rms_timing_error(
+            self.interp.positions, first_word, stop_word, enable_edge, period_fs, start_fs
+        )
 
     def push_words_lists(self, words):
         out = self.push_words(words)
@@ -576,9 +815,22 @@ class StreamModel:
             for name in ("tvalid", "tdata", "tuser", "accepted", "dropped")
         }
         out["tag"] = np.full(ncycle, -1, dtype=np.int64)
+        by_edge = self.variant == C.VARIANT_A and arrive is None
         for c in range(ncycle):
             arriving = None
-            wanted = bool(self.arrived) if arrive is None else bool(arrive[c])
+            if by_edge:
+                self.policy_edge += 1
+                wanted = bool(self.arrival_edges) and self.arrival_edges[0] == self.policy_edge
+                if self.arrival_edges and self.arrival_edges[0] < self.policy_edge:
+                    raise RuntimeError("beat of edge %d missed" % self.arrival_edges[0])
+                if wanted:
+                    self.arrival_edges.popleft()
+                elif self.regs.enable and self.interp is not None and (
+                    self.policy_edge > self.interp.edge_count
+                ):
+                    raise RuntimeError("edge %d of the run is not pushed yet" % self.policy_edge)
+            else:
+                wanted = bool(self.arrived) if arrive is None else bool(arrive[c])
             if wanted:
                 if not self.arrived:
                     raise RuntimeError("beat arrives before the model has produced it")

@@ -8,6 +8,7 @@ RUN_LIMIT = 88
 WINDOW = 1024
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
+NCO_ONE = 1 << 14  # 1.0 ADC sample, lower clamp of the NCO step
 
 # EDGES AFTER THE ONE THAT SAMPLES A WORD FROM cond_word_s3
 EDGE_LOCK = 3
@@ -278,12 +279,7 @@ class TimingLoop:
 
         # Event steps, oldest first. They advance on a defect word too, so
         # a correction due there is lost rather than held for the next word.
-        due = self.q2
-        self.q2 = (self.q1 * self.m1) >> 2
-        self.q1 = self.q0 + ((self.q0 * self.q0) >> 18)
-        self.m1 = self.m0
-        self.q0 = ((-event) * EVENT_SCALE) >> 6 if event is not None else 0
-        self.m0 = 10000 + (self.integrator >> 16)
+        due = self._event_steps(event)
 
         # Loop step with the gear chosen by plock and good before this word
         if not plock_before:
@@ -295,6 +291,30 @@ class TimingLoop:
             if good_before < SETTLED_GOOD:
                 kp = max(kp - 1, 0)
                 ki = max(ki - 1, 0)
+        result = self._loop_step(phase_error, defect, due, kp, ki)
+        result.update(
+            {
+                "freq_lock": self.flock,
+                "phase_lock": self.plock,
+                "phase_error": phase_error,
+                "candidate": candidate,
+                "event": event,
+                "sync_miss": self.flywheel,
+                "integrator": self.integrator,
+            }
+        )
+        return result
+
+    def _event_steps(self, event):
+        due = self.q2
+        self.q2 = (self.q1 * self.m1) >> 2
+        self.q1 = self.q0 + ((self.q0 * self.q0) >> 18)
+        self.m1 = self.m0
+        self.q0 = ((-event) * EVENT_SCALE) >> 6 if event is not None else 0
+        self.m0 = 10000 + (self.integrator >> 16)
+        return due
+
+    def _loop_step(self, phase_error, defect, due, kp, ki):
         if defect:
             raw = self.integrator >> 16
         else:
@@ -307,20 +327,10 @@ class TimingLoop:
                 self.dco_max * 65536,
             )
         self.dco = _clampw(raw, self.dco_min, self.dco_max)
-        clamp_min = int(raw < self.dco_min)
-        clamp_max = int(raw >= self.dco_min and raw > self.dco_max)
-
         return {
             "dco": self.dco,
-            "freq_lock": self.flock,
-            "phase_lock": self.plock,
-            "clamp_min": clamp_min,
-            "clamp_max": clamp_max,
-            "phase_error": phase_error,
-            "candidate": candidate,
-            "event": event,
-            "sync_miss": self.flywheel,
-            "integrator": self.integrator,
+            "clamp_min": int(raw < self.dco_min),
+            "clamp_max": int(raw >= self.dco_min and raw > self.dco_max),
         }
 
     def run(self, x, defect=None, marker=None, mask=None):
@@ -347,3 +357,69 @@ class TimingLoop:
             for name in names:
                 out[name][n] = result[name]
         return out
+
+
+class NcoLoop(TimingLoop):
+    """ag_tr of variant A: the same detectors, steering the NCO of ag_interp.
+
+    The integrator holds the NCO step in 2^-30 ADC samples. step() returns
+    nco_step and nco_corr, which load at the loop step of the word, besides
+    the results of TimingLoop. "dco" holds the step, as SNAP_DCO reads it.
+    """
+
+    def __init__(
+        self,
+        loop_gain=C.LOOP_GAIN_RESET,
+        lock_cfg=C.LOCK_CFG_RESET,
+        lock_time=C.LOCK_TIME_RESET,
+        nco_init=C.NCO_INIT_RESET,
+        nco_max=C.NCO_MAX_RESET,
+        prefilter=C.PREFILTER_RESET,
+    ):
+        self.nco_init = nco_init
+        self.nco_max = nco_max
+        super().__init__(loop_gain, lock_cfg, lock_time, prefilter=prefilter)
+
+    def reset(self):
+        super().reset()
+        self.integrator = self.nco_init * 65536
+        self.m0 = 0
+        self.m1 = 0
+        self.dco = self.nco_init
+        self.nco_step = self.nco_init
+        self.nco_corr = 0
+
+    def _event_steps(self, event):
+        # A relative frequency change r is a relative step change of -r
+        # exactly, so q1 carries no second-order term here.
+        due = self.q2
+        self.q2 = ((-self.q1) * self.m1) >> 2
+        self.q1 = self.q0
+        self.m1 = self.m0
+        self.q0 = ((-event) * EVENT_SCALE) >> 6 if event is not None else 0
+        self.m0 = self.integrator >> 16
+        return due
+
+    def _loop_step(self, phase_error, defect, due, kp, ki):
+        step = self.integrator >> 16
+        if defect:
+            raw = step
+        else:
+            proportional = -phase_error * (1 << (24 - kp))
+            integral = -phase_error * (1 << (16 - ki))
+            raw = (self.integrator + proportional) >> 16
+            self.integrator = _clampw(
+                self.integrator + integral + due,
+                NCO_ONE * 65536,
+                self.nco_max * 65536,
+            )
+        self.nco_step = step
+        self.nco_corr = raw - step
+        self.dco = step
+        return {
+            "dco": step,
+            "nco_step": step,
+            "nco_corr": raw - step,
+            "clamp_min": int(raw < NCO_ONE),
+            "clamp_max": int(raw >= NCO_ONE and raw > self.nco_max),
+        }

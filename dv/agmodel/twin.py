@@ -1,6 +1,7 @@
 import numpy as np
 
 from . import constants as C
+from .interp_loop import InterpLoop
 from .regs import STATIC_RESET
 
 FRAME_EIGHTHS = 15456.0
@@ -361,7 +362,10 @@ class Twin:
         wide = self._track(self.wide, defect, positions)
         narrow = self._track(self.narrow, defect, positions)
         event = self._sync(narrow if flock_before else wide, flock_before, plock_before)
+        gear = 0 if not plock_before else 1 if good_before < SETTLED_GOOD else 2
+        return self._loop(phase_error, defect, event, gear)
 
+    def _loop(self, phase_error, defect, event, gear):
         # The bit-exact loop adds the correction three words after the
         # event, so the twin keeps that delay and drops only the rounding.
         correction = 0.0
@@ -371,8 +375,6 @@ class Twin:
         due = self.correction[0]
         self.correction = self.correction[1:] + [correction]
 
-        # loop filter
-        gear = 0 if not plock_before else 1 if good_before < SETTLED_GOOD else 2
         if defect:
             raw = self.integrator
         else:
@@ -417,6 +419,64 @@ class Twin:
 
     def lock_trace(self):
         return np.array(self.locks, dtype=np.int64)
+
+
+class TwinA(Twin):
+    """Variant A twin: real NCO, exact Lagrange interpolation and a real loop.
+
+    push_cycles() takes the ADC sample words captured at the next edges of
+    the run, as the bit-exact model does, and runs the NCO with the loop on
+    the same cycles. The step and correction are real, in Q.14 units, and
+    the ADC words are the same 7-bit words as the bit-exact model's.
+    """
+
+    def __init__(self, coefficients, registers=None):
+        values = dict(STATIC_RESET)
+        values.update(registers or {})
+        self.nco_init = float(values["NCO_INIT"])
+        self.nco_max = float(values["NCO_MAX"])
+        super().__init__(coefficients, registers)
+
+    def start_run(self):
+        super().start_run()
+        self.integrator = self.nco_init
+        self.interp = InterpLoop(self._channel_word, self.nco_init, self.nco_max, real=True)
+
+    def _channel_word(self, samples, edge):
+        y, defect = self._condition(list(samples))
+        self.conditioned.append(y)
+        self.defects.append(defect)
+        step, corr = self._timing(y, defect)
+        self.locks.append(self.plock)
+        return step, corr
+
+    def _loop(self, phase_error, defect, event, gear):
+        # A relative frequency change r is a relative step change of -r.
+        correction = 0.0
+        if event is not None:
+            correction = event / FRAME_EIGHTHS * self.integrator
+        due = self.correction[0]
+        self.correction = self.correction[1:] + [correction]
+
+        step = self.integrator
+        if defect:
+            return step, 0.0
+        raw = step - phase_error * self.kp[gear]
+        self.integrator = min(
+            max(self.integrator - phase_error * self.ki[gear] + due, 16384.0), self.nco_max
+        )
+        return step, raw - step
+
+    def push_words(self, samples):
+        raise ValueError("the variant A twin is driven by push_cycles")
+
+    def push_cycles(self, samples):
+        for row in np.asarray(samples, dtype=np.int64).reshape(-1, C.NLANE).tolist():
+            self.interp.edge(row)
+        return len(self.conditioned)
+
+    def sample_positions(self):
+        return np.asarray(self.interp.positions, dtype=float)
 
 
 # ADAPTATION
