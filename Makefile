@@ -35,7 +35,7 @@ elab:
 	AG_VARIANT=a yosys -q -l $(BUILD)/elab/yosys_a.log -c syn/elab.tcl
 
 # TESTS
-test: test-model test-model-targets test-vit test-interp test-top
+test: test-model test-model-targets test-vit test-interp test-top test-top-a
 	@dv/summary.sh
 
 PYTEST := $(PYTHON) -m pytest -q -p no:cacheprovider dv/agmodel/tests

@@ -1,8 +1,8 @@
 Top-level test plan
 ===================
 
-The top-level testbench runs variant S of ``ag_prml_top`` against the
-streaming reference model. We drive the ADC bus from a testbench DCO and
+The top-level testbench runs ``ag_prml_top`` against the streaming
+reference model, in variant S and, with its own binary, in variant A. We drive the ADC bus from a testbench DCO and
 ADC, drive APB4 with random access timing and take the stream with random
 backpressure. Every expected value comes from the Python model in
 ``dv/agmodel`` or from the channel's own recorded data, never from the
@@ -339,6 +339,142 @@ Where two outcomes are both legal, either one is enough.
 
 ``apb_no_wait_state`` must stay at zero in every test, because the bridge
 always inserts wait states. A test that reaches it fails.
+
+Variant A
+---------
+
+A second binary (``tb-a-build``) builds the top with ``VARIANT`` 1 from
+``rtl/ag_prml_a.f`` and binds the checkers of ``dv/checkers`` except the
+timing recovery checker, whose properties state the DCO word of variant S.
+Its tests are named ``va_*`` and run with ``make test-va_NAME`` or all at
+once with ``make test-top-a``.
+
+The front end is the DCO and ADC of the channel notes held at code 15000,
+so ADC sample *j* is taken at *j* · 625,000 fs from the channel's edge 0
+and ``dco_word`` is never read. The model takes every captured ADC word
+and runs the interpolator, the timing loop and the back end edge by edge.
+It answers with the beats of the channel words, numbered from 0 in each
+run, and with the NCO position of every channel sample.
+
+The latency is not fixed in variant A, so the scoreboard matches beats in
+order. Every presented beat of a run must carry the channel word that
+follows the previous presented beat of the run by COUNT words, and its
+bits, DEFECT, NOLOCK and COMMIT must equal the model's (COMMIT also when a
+skipped word carried it). A beat after the clearing edge plus one, or for a
+word the model never made, is an error. A COUNT of 255 ends the comparison
+of the run with an error, because the number of dropped beats is then
+unknown, so the tests keep stalls short.
+
+The drop policy is checked on every edge. The model gives the edge at
+which the beat of each channel word reaches ``ag_out``, and the testbench
+runs the output drop policy of the interface specification on those
+arrivals and the observed handshakes: the presented beat leaves when it was
+accepted, the queue of ``AG_OUT_FIFO_DEPTH`` beats advances, and an
+arriving beat that finds the queue full is dropped. The queue and the gap
+state clear one edge after the clearing edge. ``tvalid`` must match on
+every edge and every newly presented beat must match in ``tdata`` and
+``tuser``, GAP, COUNT and a moved COMMIT included. Independently of the
+model, an upper bound of the beats held in ``ag_out`` (at most one arrival
+per edge) must leave room for every drop that the COUNT fields report, and
+after a run that ends with ``tready`` high CNT_DROP must equal the sum of
+the COUNT fields.
+
+Further checks on every variant A test:
+
+- ``dco_word`` reads 15000 at every edge, in reset, disabled and enabled,
+  whatever DCO_INIT, DCO_MIN and DCO_MAX hold.
+- The AXI4-Stream rules, ``tvalid`` and ``adc_en`` low in reset, as in
+  variant S. The fixed schedule and the live-set probes are not checked.
+
+The timing error is taken on the model's NCO positions as the
+interpolator notes define it. Bits are compared with the recorded data by
+channel sample. Channel sample *k* belongs to bit *k* plus an offset that
+starts from the bit under the model's position of the first counted sample
+and is searched within 8 bits, then followed in blocks of 256 bits within
+4 bits. A change of the offset is a slip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``va_fe_equal``
+     - The testbench ADC words equal those of the Python fixed-rate front
+       end, 3,000 words each on channels at 1.55 Gbit/s, 1.2 Gbit/s -4% and
+       0.8 Gbit/s +4%, with the device enabled for two of them. Every cycle
+       runs at code 15000.
+   * - ``va_dco_hold``
+     - DCO_INIT, DCO_MIN and DCO_MAX written away from their reset values,
+       then a run at 1.2 Gbit/s. ``dco_word`` stays at 15000.
+   * - ``va_e2e_800``, ``va_e2e_1200``, ``va_e2e_1550``
+     - One run of 9,000 cycles at the rate with NCO_INIT at its nominal
+       step, random backpressure (30% low), bursts of up to 40 low cycles
+       and then 60% low, every beat against the model, CNT_DROP against
+       the COUNT fields.
+   * - ``va_lane``
+     - Runs at 1.28 Gbit/s (step 1.25), 1.55 Gbit/s, 1.2 Gbit/s +3% and
+       0.8 Gbit/s -2%, every beat against the model. From the model's NCO
+       positions the test finds every clock whose count of channel samples
+       differs from the clock before, with the regrouper fill it meets.
+   * - ``va_lock_800``, ``va_lock_1200``, ``va_lock_1550``
+     - 10 seeds at -4% and at +4% each, NCO_INIT at the nominal step.
+       STATUS shows frequency and phase lock 8,000 bits after the channel
+       starts, and the next 2,000 bits carry no NOLOCK, no slip and at
+       most 5% errors against the recorded data.
+   * - ``va_timing_rms``
+     - 1.55, 1.2 and 0.8 Gbit/s at 20 dB, 20,000 bits to settle, then the
+       RMS timing error of 40,000 channel samples is at most 0.03 T.
+   * - ``va_blank``
+     - 1.2 Gbit/s +2%, a 2,000-bit blank burst at bit 12,000 under random
+       backpressure. STATUS.DEFECT and DEFECT beats in the burst, a COMMIT
+       during the defect, phase lock 8,000 bits after the burst, and the
+       next 2,000 bits as in the lock tests.
+   * - ``va_commit``
+     - Four swaps of coefficients, levels and loop gains under traffic with
+       burst backpressure (COMMIT_STATUS and INT_STATUS.COMMIT after each),
+       a second COMMIT and a shadow write while PENDING (both refused),
+       every beat against the model with the marker at COMMIT_WORD.
+   * - ``va_reset``
+     - ``rst_n`` alone in mid-traffic with a write in flight at ``pclk``
+       100 MHz and 600 MHz, outputs low after it, a write of NCO_INIT in
+       the first ``pclk`` cycle after it (refused with no effect, or
+       performed once), reset values of INT_ENABLE, WORD_COUNT, NCO_MAX and
+       HWCFG. ``presetn`` alone in mid-traffic at 1.55 Gbit/s with the
+       access abandoned, the first access after it completing and the
+       stream going on. A last run at 0.8 Gbit/s after the resets.
+   * - ``ber-a``
+     - Parallel jobs at 1.55 Gbit/s and 20 dB (``BER_A_RATE``), each a
+       preamble of 32 frames and then its share of a million counted bits,
+       from the reset coefficients with both loops adapting, every beat
+       against the model. The detected bits of the run in channel-sample
+       order go to the model's BER counter, and the variant A
+       floating-point twin runs closed loop on the same channel. The BER
+       must be at most 1.5 times the twin's, and a slip, an unaligned
+       frame or a gap in the detected stream fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached by
+   * - ``va_count_down_fill_0`` to ``va_count_down_fill_3``,
+       ``va_count_up_fill_0`` to ``va_count_up_fill_3`` (the count of
+       channel samples per clock falls or rises while the regrouper holds
+       0 to 3 samples, fill 0 being the lane boundary),
+       ``va_four_after_fewer``
+     - ``va_lane``
+   * - ``gap_beat``, ``stall_cycle``, ``locked_beat``
+     - ``va_e2e_800``, ``va_e2e_1200``, ``va_e2e_1550``
+   * - ``commit_under_traffic``, ``commit_beat``,
+       ``commit_refused_while_pending``
+     - ``va_commit``
+   * - ``defect_beat``
+     - ``va_blank``
+   * - ``core_reset_in_run``, ``apb_abandoned_by_presetn``,
+       ``first_access_after_presetn_ok``,
+       ``first_access_after_core_reset_ok`` or
+       ``first_access_after_core_reset_error``
+     - ``va_reset``
 
 Decisions
 ---------

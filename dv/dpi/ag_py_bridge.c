@@ -78,6 +78,32 @@ void ag_py_push(int64_t value) {
   ag_args[ag_nargs++] = value;
 }
 
+// Looks up name in the bridge module, or "other.name" in another module of
+// dv/dpi, which can reach the bridge's objects by importing it.
+static PyObject *ag_function(const char *name) {
+  const char *dot;
+  PyObject *module;
+  PyObject *function;
+  char module_name[256];
+
+  dot = strchr(name, '.');
+  if (dot == NULL) {
+    return PyObject_GetAttrString(ag_module, name);
+  }
+  if ((size_t)(dot - name) >= sizeof(module_name)) {
+    return NULL;
+  }
+  memcpy(module_name, name, (size_t)(dot - name));
+  module_name[dot - name] = '\0';
+  module = PyImport_ImportModule(module_name);
+  if (module == NULL) {
+    return NULL;
+  }
+  function = PyObject_GetAttrString(module, dot + 1);
+  Py_DECREF(module);
+  return function;
+}
+
 // Calls module.name(args, text) with the pushed arguments as a list of ints.
 // The function returns a sequence of ints, which is kept for ag_py_result.
 // The return value is the number of results, or -1 after a Python error.
@@ -94,7 +120,7 @@ int ag_py_call(const char *name, const char *text) {
     fprintf(stderr, "ag_py_bridge: %s called before a successful init\n", name);
     return -1;
   }
-  function = PyObject_GetAttrString(ag_module, name);
+  function = ag_function(name);
   if (function == NULL) {
     ag_report_python_error(name);
     return -1;

@@ -77,6 +77,16 @@ def fe_sample(args, text=""):
     return [int(w) for w in np.asarray(words).reshape(-1)]
 
 
+def fe_sample_fixed(args, text=""):
+    """Channel handle, cycle count. Variant A front end: returns the packed
+    ADC word sampled in every cycle from edge 0 of the channel, ADC sample
+    j being taken at j * 625,000 fs."""
+    handle, count = args[:2]
+    frontend = _module("frontend")
+    words = frontend.fixed_rate_words(_objects[handle], count)
+    return [int(w) for w in _module("cond").pack_adc(words).reshape(-1)]
+
+
 def mmse_coefficients(args, text=""):
     """Nominal rate (Mbit/s). Coefficients as 10-bit register values."""
     mmse = _module("mmse")
@@ -100,7 +110,8 @@ class _Predictor:
         stream = _module("stream")
         self.model = stream.StreamModel({"variant": variant})
         self.run = 0
-        self.dco_latency = stream.OFFSET_DCO
+        self.variant = variant
+        self.dco_latency = stream.LOOP_DELAY_A if variant == 1 else stream.OFFSET_DCO
         self.live = {}  # run: [first word, blocks of live rows]
 
     def keep_live(self, first, count):
@@ -122,7 +133,8 @@ class _Predictor:
 
 def model_open(args, text=""):
     """Variant. Returns the handle, the bit offset D (0, the testbench
-    aligns on the data) and the edge offset of the DCO word."""
+    aligns on the data) and the edge offset of the DCO word (S) or the
+    loop delay in cycles (A)."""
     predictor = _Predictor(args[0])
     return [_keep(predictor), 0, int(predictor.dco_latency)]
 
@@ -163,7 +175,14 @@ def model_feed(args, text=""):
     """Handle, item count, then items of kind, payload length, payload.
     Returns groups of four: result kind, run, word, value. A DCO result
     gives the DCO word of a word, a beat result the packed beat: NRZI bits
-    [3:0], DEFECT [4], NOLOCK [5], COMMIT [6]."""
+    [3:0], DEFECT [4], NOLOCK [5], COMMIT [6].
+
+    In variant A a word item is the ADC word captured at one edge of the
+    run, every edge from the first after adc_en rises to the clearing edge.
+    Words of results are channel words, and a commit names the channel word
+    it marks (COMMIT_WORD). The DCO result of a channel word then carries
+    tr_nco_step [15:0], tr_nco_corr [31:16] and the run edge at which
+    ag_cond captured the word [63:32]. Run edge 1 captures ADC word 0."""
     handle, count = args[:2]
     predictor = _objects[handle]
     model = predictor.model
@@ -173,6 +192,18 @@ def model_feed(args, text=""):
 
     def push():
         if not words:
+            return
+        if predictor.variant == 1:
+            out = model.push_cycles(np.asarray(words, dtype=np.int64))
+            first = int(out["first_word"])
+            predictor.keep_live(first, int(out["count"]))
+            for offset, (step, corr, edge) in enumerate(
+                zip(out["nco_step"].tolist(), out["nco_corr"].tolist(), out["word_edge"].tolist())
+            ):
+                value = (step & 0xFFFF) | ((corr & 0xFFFF) << 16) | (edge << 32)
+                results.extend((_RESULT_DCO, predictor.run, first + offset, value))
+            _pack_beats(out, predictor.run, results)
+            words.clear()
             return
         out = model.push_words(np.asarray(words, dtype=np.int64))
         first = int(out["first_word"])
@@ -382,3 +413,36 @@ def ber_count(args, text="fixed"):
         twin["slips"],
         twin["unaligned"],
     ]
+
+
+def ber_count_a(args, text="reset"):
+    """Variant A. Channel handle, preamble frames, counted frames, channel
+    sample index of the first detected bit, ADAPT value of the run, nominal
+    rate (Mbit/s), bit count, then the detected NRZI bits. The block's NCO
+    positions are those of the bit-exact model, which is run on the same
+    channel to find the first counted sample. Returns bits, errors, slips and
+    unaligned frames of the detected bits, then of the floating-point twin.
+    text "reset" or "mmse" picks the equalizer start as for ber_count."""
+    handle, preamble, frames, detected_start, adapt, rate_mbps, count = args[:7]
+    if text not in ("reset", "mmse"):
+        raise ValueError("equalizer start is reset or mmse, not %r" % text)
+    detected = np.asarray(args[7 : 7 + count], dtype=np.uint8)
+    ber = _module("ber")
+    mmse = _module("mmse")
+    channel = _objects[handle]
+    counted = range(preamble, preamble + frames)
+    first_bit = counted[0] * _module("channel").FRAME_BITS
+    registers = {"ADAPT": adapt, "NCO_INIT": ber.nominal_step(rate_mbps * 1_000_000)}
+    from_reset = text == "reset"
+
+    reports = []
+    for kind, start, bits in (("exact", detected_start, detected), ("twin", None, None)):
+        runner, _ = ber.run_model_a(kind, channel, registers, from_reset)
+        positions = ber.sample_bits_a(runner, channel)
+        sample = int(np.searchsorted(positions, first_bit))
+        if kind == "twin":
+            start, bits = runner.output()
+        guess = sample + mmse.TARGET_DELAY - first_bit
+        reports.append(ber.count_errors(start, bits, channel.bits, counted, guess))
+    return [value for report in reports for value in
+            (report["bits"], report["errors"], report["slips"], report["unaligned"])]

@@ -7,6 +7,7 @@ LIMIT = 1.5  # detector BER against the twin's, from the requirements
 SETUPS = {
     "adapt": "from the reset coefficients and ideal levels, both loops adapting",
     "fixed": "MMSE coefficients and ideal levels, both loops off",
+    "a": "variant A, from the reset coefficients and ideal levels, both loops adapting",
 }
 
 

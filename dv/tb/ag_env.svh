@@ -8,6 +8,8 @@ class ag_env;
   ag_axis_sink             sink;
   ag_regs_mirror           regs;
   ag_scoreboard            scoreboard;
+  ag_scoreboard_va         scoreboard_va;  // variant A only
+  ag_va_output_edges       output_edges;
   ag_in_monitor            in_monitor;
   ag_out_monitor           out_monitor;
   ag_live_checker          live;
@@ -32,17 +34,26 @@ class ag_env;
     test_name = "test";
     regs = new();
     frontend = new(core_vif, axis_vif);
+    frontend.fixed_rate = ag_build::variant_a();
     apb = new(apb_vif, 64'(seed) * 3 + 1);
     sink = new(axis_vif, core_vif, 64'(seed) * 5 + 2);
-    scoreboard = new(regs, frontend);
+    if (ag_build::variant_a()) begin
+      scoreboard_va = new(regs, frontend);
+      scoreboard = scoreboard_va;
+      output_edges = new(core_vif, scoreboard_va);
+    end else scoreboard = new(regs, frontend);
     in_monitor = new(core_vif, scoreboard);
     out_monitor = new(core_vif, scoreboard);
     out_monitor.input_monitor = in_monitor;
     frontend.listeners.push_back(in_monitor);
     frontend.listeners.push_back(out_monitor);
-    live = new(scoreboard, regs);
-    scoreboard.live = live;
-    frontend.listeners.push_back(live);
+    // The probes follow the word timing of variant S.
+    if (output_edges != null) frontend.listeners.push_back(output_edges);
+    else begin
+      live = new(scoreboard, regs);
+      scoreboard.live = live;
+      frontend.listeners.push_back(live);
+    end
     time_limit_fs = 64'd2_000_000_000;  // 2 us of simulated time unless a test says more
   endfunction
 
@@ -54,6 +65,7 @@ class ag_env;
       sink.run();
       in_monitor.watch_reset();
       out_monitor.watch_reset();
+      if (output_edges != null) output_edges.watch_reset();
       watchdog();
     join_none
 
@@ -221,7 +233,8 @@ class ag_env;
   // Waits until the stream is quiet after a disable.
   task drain();
     sink.mode = AG_READY_ALWAYS;
-    wait_edges(AG_LAT_S + 8);
+    // Variant A words arrive on as few as half of the cycles.
+    wait_edges(ag_build::variant_a() ? 2 * AG_LAT_S + 32 : AG_LAT_S + 8);
   endtask
 
   // CNT_DROP against the beats that reached ag_out and were not presented

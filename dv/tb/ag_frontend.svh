@@ -257,6 +257,15 @@ typedef struct {
   logic [127:0] levels_live;     // probe of ag_lvl
 } ag_edge_t;
 
+// Variant of the device, set by the top before the test is built
+class ag_build;
+  static int variant = AG_VARIANT_S;
+
+  static function bit variant_a();
+    return variant == AG_VARIANT_A;
+  endfunction
+endclass
+
 // Internal state of the device that the testbench may read
 class ag_probe;
   static virtual ag_probe_if vif;
@@ -280,6 +289,7 @@ typedef struct {
 class ag_frontend;
   localparam int DcoBase = 10000;
   localparam longint DcoNumerator = 64'd15_625_000_000;
+  localparam int FixedCode = 15000;  // 625,000 fs per sample, 1.6 GS/s
 
   virtual ag_core_if vif;
   virtual ag_axis_if axis_vif;
@@ -293,6 +303,7 @@ class ag_frontend;
   int seen_code;
   bit override_en;  // DCO word from the testbench
   int override_code;
+  bit fixed_rate;  // variant A, the ADC ignores dco_word
   bit log_en;
   int log_codes[$];
   logic [27:0] log_words[$];
@@ -374,7 +385,9 @@ class ag_frontend;
       // The word seen before edge k is W(k-1). It sets the code of the
       // cycle that starts at edge k + 1.
       applied_code = seen_code;
-      seen_code = override_en ? override_code : int'(vif.dco_word);
+      if (override_en) seen_code = override_code;
+      else if (fixed_rate) seen_code = FixedCode;
+      else seen_code = int'(vif.dco_word);
 
       clock_edge++;
       edge_time_fs = $time;

@@ -45,6 +45,7 @@ class ag_in_monitor extends ag_edge_listener;
         scoreboard.error($sformatf("adc_en high in reset at edge %0d", sample.clock_edge));
       previous_enable = 1'b0;
       scoreboard.on_delivered(sample.clock_edge - ag_scoreboard::BeatLatency);
+      if (ag_build::variant_a()) scoreboard.on_dco(sample.clock_edge, sample.dco_word);
       return;
     end
 
@@ -78,7 +79,7 @@ class ag_in_monitor extends ag_edge_listener;
     previous_enable = sample.adc_en;
     scoreboard.on_delivered(sample.clock_edge - ag_scoreboard::BeatLatency);
     scoreboard.on_dco(sample.clock_edge, sample.dco_word);
-    check_idle_dco(sample);
+    if (!ag_build::variant_a()) check_idle_dco(sample);
   endfunction
 
 

@@ -143,7 +143,7 @@ class ag_scoreboard;
   endfunction
 
   // MODEL
-  function void open_model();
+  virtual function void open_model();
     ag_vec_t result;
     bit ok;
     if (!model_enabled) return;
@@ -159,7 +159,7 @@ class ag_scoreboard;
   endfunction
 
   // EVENTS FROM THE INPUT MONITOR
-  function void on_enable(longint clock_edge);
+  virtual function void on_enable(longint clock_edge);
     ag_item_t item;
     ag_vec_t  bank;
     run++;
@@ -176,7 +176,7 @@ class ag_scoreboard;
     items.push_back(item);
   endfunction
 
-  function void on_word(longint clock_edge, logic [27:0] data, ag_edge_t timing);
+  virtual function void on_word(longint clock_edge, logic [27:0] data, ag_edge_t timing);
     ag_word_t record;
     ag_item_t item;
     record.run = run;
@@ -201,7 +201,7 @@ class ag_scoreboard;
 
   // Words whose beat is not presented by the clearing or reset edge are
   // discarded.
-  function void on_stop(longint clock_edge, bit is_reset);
+  virtual function void on_stop(longint clock_edge, bit is_reset);
     longint   key;
     ag_item_t item;
     item.kind = is_reset ? ItemReset : ItemStop;
@@ -229,13 +229,13 @@ class ag_scoreboard;
   endfunction
 
   // a word whose beat must be presented at the given sampling edge
-  function bit due_at(longint clock_edge);
+  virtual function bit due_at(longint clock_edge);
     longint capture;
     capture = clock_edge - BeatLatency;
     return words.exists(capture) && !words[capture].discarded && capture >= last_reset_edge;
   endfunction
 
-  function void on_delivered(longint clock_edge);
+  virtual function void on_delivered(longint clock_edge);
     if (words.exists(clock_edge) && !words[clock_edge].discarded && clock_edge >= last_reset_edge)
       delivered++;
   endfunction
@@ -258,7 +258,7 @@ class ag_scoreboard;
     flush();
   endfunction
 
-  function void commit_marked(longint word_index, logic [3:0] mask);
+  virtual function void commit_marked(longint word_index, logic [3:0] mask);
     ag_item_t item;
     ag_vec_t bank;
     int position;
@@ -307,11 +307,7 @@ class ag_scoreboard;
     ag_vec_t result;
     ag_item_t sent[$];
     bit ok;
-    while (items.size() > 0) begin
-      if (commit_block && items[0].kind == ItemWord && items[0].clock_edge >= commit_block_edge)
-        break;
-      sent.push_back(items.pop_front());
-    end
+    while (items.size() > 0 && !held_back(items[0])) sent.push_back(items.pop_front());
     if (sent.size() == 0) return;
     if (!model_enabled || !model_ok) return;
     args = '{model_handle, sent.size()};
@@ -335,6 +331,7 @@ class ag_scoreboard;
         error($sformatf("model answered for unknown run %0d", result_run));
         continue;
       end
+      if (take_result(result[i], result_run, result[i+2], result[i+3])) continue;
       word_edge = run_first_edge[result_run] + result[i+2];
       if (result[i] == ResultDco) begin
         expect_dco(word_edge, result_run, result[i+3]);
@@ -349,6 +346,16 @@ class ag_scoreboard;
     end
     process_observed();
     if (live != null) live.compare();
+  endfunction
+
+  // a word that an open commit may still precede
+  virtual function bit held_back(ag_item_t item);
+    return commit_block && item.kind == ItemWord && item.clock_edge >= commit_block_edge;
+  endfunction
+
+  // true if a variant takes the result itself
+  virtual function bit take_result(longint kind, int result_run, longint word, longint value);
+    return 1'b0;
   endfunction
 
   // DCO WORD, shown from the seventh edge after the capture edge. The
@@ -380,7 +387,7 @@ class ag_scoreboard;
             "dco_word at edge %0d is %0d, model %0d", clock_edge, dco_seen[clock_edge], value));
   endfunction
 
-  function void on_dco(longint clock_edge, logic [13:0] value);
+  virtual function void on_dco(longint clock_edge, logic [13:0] value);
     longint oldest;
     current_edge = clock_edge;
     dco_seen[clock_edge] = longint'(value);
@@ -392,7 +399,7 @@ class ag_scoreboard;
   endfunction
 
   // BEATS FROM THE OUTPUT MONITOR
-  function void on_beat(longint clock_edge, logic [7:0] tdata, logic [11:0] tuser);
+  virtual function void on_beat(longint clock_edge, logic [7:0] tdata, logic [11:0] tuser);
     ag_beat_t beat;
     longint   capture;
     capture = clock_edge - BeatLatency;
@@ -427,7 +434,7 @@ class ag_scoreboard;
     process_observed();
   endfunction
 
-  function void process_observed();
+  virtual function void process_observed();
     while (observed.size() > 0) begin
       ag_beat_t beat;
       beat = observed[0];
@@ -652,7 +659,7 @@ class ag_scoreboard;
     return timing_sum / timing_samples;
   endfunction
 
-  function void finish();
+  virtual function void finish();
     flush();
     if (commit_block) error("a COMMIT was left without its COMMIT_WORD");
     flush();

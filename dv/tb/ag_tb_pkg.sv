@@ -8,10 +8,12 @@ package ag_tb_pkg;
   `include "ag_apb_agent.svh"
   `include "ag_regs_mirror.svh"
   `include "ag_scoreboard.svh"
+  `include "ag_scoreboard_va.svh"
   `include "ag_monitors.svh"
   `include "ag_live.svh"
   `include "ag_env.svh"
   `include "ag_tests.svh"
   `include "ag_tests_adapt.svh"
   `include "ag_tests_status.svh"
+  `include "ag_tests_va.svh"
 endpackage

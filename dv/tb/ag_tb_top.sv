@@ -1,6 +1,8 @@
 `timescale 1fs / 1fs
 
-module ag_tb_top;
+module ag_tb_top #(
+    parameter int VARIANT = 0
+);
   import ag_tb_pkg::*;
 
   ag_core_if core_if ();
@@ -11,7 +13,7 @@ module ag_tb_top;
   // DEVICE UNDER TEST
 `ifndef AG_TB_NO_DUT
   ag_prml_top #(
-      .VARIANT(0)
+      .VARIANT(VARIANT)
   ) dut (
       .clk          (core_if.clk),
       .rst_n        (core_if.rst_n),
@@ -59,6 +61,7 @@ module ag_tb_top;
     ag_test test;
     int status;
     ag_probe::vif = probe_if;
+    ag_build::variant = VARIANT;
     test = ag_test_select::create(core_if, apb_if, axis_if);
     if (test == null) begin
       $display("FAIL %s: unknown test name", ag_test_select::test_name());

@@ -1120,6 +1120,7 @@ typedef class ag_test_status_counters;
 typedef class ag_test_status_snapshot;
 typedef class ag_test_status_quality;
 typedef class ag_test_status_reset;
+typedef class ag_test_select_va;
 
 // TEST SELECTION
 class ag_test_select;
@@ -1235,7 +1236,7 @@ class ag_test_select;
         status_reset = new(c, a, x, seed);
         return status_reset;
       end
-      default: return null;
+      default: return ag_test_select_va::create(test_name(), c, a, x, seed);
     endcase
   endfunction
 endclass

@@ -1,4 +1,4 @@
-# Top-level testbench, variant S. Included from the top Makefile.
+# Top-level testbench, variants S and A. Included from the top Makefile.
 
 BUILD ?= build
 PYTHON ?= python3
@@ -8,7 +8,10 @@ TB_OBJ := $(TB_DIR)/obj
 TB_FE_OBJ := $(TB_DIR)/obj_fe
 TB_BIN := $(TB_OBJ)/ag_tb
 TB_FE_BIN := $(TB_FE_OBJ)/ag_tb_fe
+TB_A_OBJ := $(TB_DIR)/obj_a
+TB_A_BIN := $(TB_A_OBJ)/ag_tb_a
 TB_RTL_F := rtl/ag_prml_s.f
+TB_A_RTL_F := rtl/ag_prml_a.f
 TB_TIMEOUT ?= 1200
 
 TB_SOURCES := \
@@ -20,9 +23,13 @@ TB_SOURCES := \
 	dv/tb/ag_tb_top.sv
 TB_HEADERS := $(wildcard dv/tb/*.svh) rtl/include/ag_defs.vh rtl/include/ag_regmap.vh
 TB_DPI := dv/dpi/ag_py_bridge.c
+TB_ALL_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 # The variant S build has no ag_interp, and Verilator rejects a bind whose
 # target is missing, so the interpolator checker is left out.
-TB_CHECKERS := $(filter-out dv/checkers/ag_interp_%,$(sort $(wildcard dv/checkers/*.sv)))
+TB_CHECKERS := $(filter-out dv/checkers/ag_interp_%,$(TB_ALL_CHECKERS))
+# The timing recovery checker states the DCO word and its clamps, which hold
+# in variant S only. In variant A dco_word is checked by the testbench.
+TB_A_CHECKERS := $(filter-out dv/checkers/ag_tr_%,$(TB_ALL_CHECKERS))
 
 TB_PY_CFLAGS := $(shell python3-config --includes)
 TB_PY_LDFLAGS := $(shell python3-config --ldflags --embed)
@@ -41,7 +48,12 @@ TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 \
 	adapt_asym adapt_commit adapt_restart \
 	status_counters status_snapshot status_quality status_reset
 
-.PHONY: tb-build tb-fe-build tb-lint test-top ber ber-fixed $(addprefix test-,$(TB_TESTS))
+# Variant A tests run on their own binary.
+TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
+	va_lock_1550 va_timing_rms va_blank va_commit va_reset
+
+.PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
+	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
 
 tb-build: $(TB_BIN)
 
@@ -60,6 +72,13 @@ $(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI) $(TB_CHECKERS) $(TB_RTL_F)
 	mkdir -p $(TB_OBJ)
 	verilator $(TB_VFLAGS) -Mdir $(TB_OBJ) -o ag_tb \
 		-f $(TB_RTL_F) $(TB_CHECKERS) $(TB_SOURCES) $(TB_DPI)
+
+tb-a-build: $(TB_A_BIN)
+
+$(TB_A_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI) $(TB_A_CHECKERS) $(TB_A_RTL_F)
+	mkdir -p $(TB_A_OBJ)
+	verilator $(TB_VFLAGS) -GVARIANT=1 -Mdir $(TB_A_OBJ) -o ag_tb_a \
+		-f $(TB_A_RTL_F) $(TB_A_CHECKERS) $(TB_SOURCES) $(TB_DPI)
 
 # The front-end comparison needs no device.
 $(TB_FE_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI)
@@ -93,9 +112,23 @@ TB_SEED_status_snapshot := 32
 TB_SEED_status_quality := 33
 TB_SEED_status_reset := 34
 
+TB_SEED_va_fe_equal := 41
+TB_SEED_va_e2e_800 := 42
+TB_SEED_va_e2e_1200 := 43
+TB_SEED_va_e2e_1550 := 44
+TB_SEED_va_lane := 45
+TB_SEED_va_lock_800 := 46
+TB_SEED_va_lock_1200 := 47
+TB_SEED_va_lock_1550 := 48
+TB_SEED_va_timing_rms := 49
+TB_SEED_va_blank := 50
+TB_SEED_va_commit := 51
+TB_SEED_va_reset := 52
+TB_SEED_va_dco_hold := 53
+
 TB_JOBS ?= 2
 
-.PHONY: $(addprefix tb-run-,$(TB_TESTS))
+.PHONY: $(addprefix tb-run-,$(TB_TESTS) $(TB_VA_TESTS))
 
 # A build that fails leaves no binary, so its tests fail with a FAIL line.
 tb-run-fe_equal:
@@ -103,6 +136,13 @@ tb-run-fe_equal:
 
 $(addprefix tb-run-,$(filter-out fe_equal,$(TB_TESTS))): tb-run-%:
 	$(call tb_run,$*,$(TB_BIN),$(TB_SEED_$*))
+
+$(addprefix tb-run-,$(TB_VA_TESTS)): tb-run-%:
+	$(call tb_run,$*,$(TB_A_BIN),$(TB_SEED_$*))
+
+$(addprefix test-,$(TB_VA_TESTS)): test-%:
+	$(MAKE) --no-print-directory tb-a-build || true
+	$(MAKE) --no-print-directory tb-run-$*
 
 test-fe_equal:
 	$(MAKE) --no-print-directory tb-fe-build || true
@@ -118,6 +158,10 @@ test-top:
 	$(MAKE) --no-print-directory tb-build || true
 	$(MAKE) --no-print-directory tb-fe-build || true
 	$(MAKE) --no-print-directory -k -j $(TB_JOBS) $(addprefix tb-run-,$(TB_TESTS))
+
+test-top-a:
+	$(MAKE) --no-print-directory tb-a-build || true
+	$(MAKE) --no-print-directory -k -j $(TB_JOBS) $(addprefix tb-run-,$(TB_VA_TESTS))
 
 # BER over a million bits in parallel jobs of BER_BITS each, then one
 # verdict against the floating-point twin on the same channels. ber starts
@@ -155,3 +199,27 @@ $(addprefix ber-job-,$(BER_IDS)): ber-job-%:
 	timeout 7200 $(TB_BIN) $(TB_RUN_ARGS) +TEST=ber +SEED=$$((100 + $*)) \
 		+CHANNEL_DIR=$(BER_DIR)/channels$* +BER_BITS=$(BER_BITS) $(BER_ARGS_$(BER_MODE)) \
 		+BER_OUT=$(BER_DIR)/job$*.txt > $(BER_DIR)/job$*.log 2>&1
+
+# BER of variant A at one channel rate, in parallel jobs as for ber. Every
+# beat is also compared with the bit-exact model.
+BER_A_JOBS ?= 4
+BER_A_BITS ?= 250000
+BER_A_RATE ?= 1550
+BER_A_DIR = $(BUILD)/ber_a
+BER_A_IDS := $(shell seq 1 $(BER_A_JOBS))
+
+.PHONY: ber-a-jobs $(addprefix ber-a-job-,$(BER_A_IDS))
+
+ber-a:
+	$(MAKE) --no-print-directory tb-a-build
+	rm -rf $(BER_A_DIR) && mkdir -p $(BER_A_DIR)
+	$(MAKE) --no-print-directory -j $(BER_A_JOBS) -k ber-a-jobs || true
+	dv/run_test.sh ber-a $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_A_DIR) $(BER_A_JOBS) a
+
+ber-a-jobs: $(addprefix ber-a-job-,$(BER_A_IDS))
+
+$(addprefix ber-a-job-,$(BER_A_IDS)): ber-a-job-%:
+	mkdir -p $(BER_A_DIR)
+	timeout 7200 $(TB_A_BIN) $(TB_RUN_ARGS) +TEST=va_ber +SEED=$$((200 + $*)) \
+		+CHANNEL_DIR=$(BER_A_DIR)/channels$* +BER_BITS=$(BER_A_BITS) +BER_RATE=$(BER_A_RATE) \
+		+BER_OUT=$(BER_A_DIR)/job$*.txt > $(BER_A_DIR)/job$*.log 2>&1
