@@ -7,7 +7,10 @@ virtual class ag_test_va extends ag_test;
     super.new(test_name, core, apb_port, axis, seed_value);
   endfunction
 
+  localparam int TopRateMbps = 1550;  // top channel rate of variant A
+
   // NCO step of the nominal rate, Q2.14 ADC samples per channel bit
+
   static function int nco_step(int rate_mbps);
     return (16384 * 1600 + rate_mbps / 2) / rate_mbps;
   endfunction
@@ -449,13 +452,25 @@ class ag_test_va_lock extends ag_test_va;
     longint errors_before;
     longint deadline_fs;
     longint end_fs;
+    int nco_init;
+    longint rate_ppm;
     errors_before = env.scoreboard.errors;
-    cfg = new(channel_seed, rate_mbps, offset_ppm);
+    // A channel above the top rate needs a spacing below the 1.0 clamp, so
+    // there the offset goes on the NCO start and the channel stays nominal.
+    rate_ppm = longint'(rate_mbps) * (1_000_000 + offset_ppm);
+    if (rate_ppm > longint'(TopRateMbps) * 1_000_000) begin
+      cfg = new(channel_seed, rate_mbps, 0);
+      nco_init =
+          int'((longint'(nco_step(rate_mbps)) * (1_000_000 + offset_ppm) + 500_000) / 1_000_000);
+    end else begin
+      cfg = new(channel_seed, rate_mbps, offset_ppm);
+      nco_init = nco_step(rate_mbps);
+    end
     cfg.nbits = lock_bits + check_bits + 4000;
     deadline_fs = longint'(lock_bits) * cfg.bit_fs();
     end_fs = deadline_fs + longint'(check_bits) * cfg.bit_fs();
     env.scoreboard.analysis_on = 1'b1;
-    start_run_va(cfg, nco_step(rate_mbps));
+    start_run_va(cfg, nco_init);
     while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
     env.read_ok(AG_REG_STATUS, status_value);
     env.check(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], $sformatf(
