@@ -41,7 +41,7 @@ formal:
 	@dv/run_test.sh formal $(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-vit formal-interp
 
 # TESTS
-test: test-model test-model-targets test-vit test-interp test-top
+test: test-model test-model-targets test-vit test-interp test-top test-top-a
 	@dv/summary.sh
 
 PYTEST := $(PYTHON) -m pytest -q -p no:cacheprovider dv/agmodel/tests
