@@ -12,6 +12,8 @@ TB_A_OBJ := $(TB_DIR)/obj_a
 TB_A_BIN := $(TB_A_OBJ)/ag_tb_a
 TB_RTL_F := rtl/ag_prml_s.f
 TB_A_RTL_F := rtl/ag_prml_a.f
+TB_RTL := $(filter rtl/%.v,$(shell cat $(TB_RTL_F))) $(wildcard rtl/include/*.vh)
+TB_A_RTL := $(filter rtl/%.v,$(shell cat $(TB_A_RTL_F))) $(wildcard rtl/include/*.vh)
 TB_TIMEOUT ?= 1200
 
 TB_SOURCES := \
@@ -68,14 +70,14 @@ tb-lint:
 
 tb-fe-build: $(TB_FE_BIN)
 
-$(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI) $(TB_CHECKERS) $(TB_RTL_F)
+$(TB_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI) $(TB_CHECKERS) $(TB_RTL_F) $(TB_RTL)
 	mkdir -p $(TB_OBJ)
 	verilator $(TB_VFLAGS) -Mdir $(TB_OBJ) -o ag_tb \
 		-f $(TB_RTL_F) $(TB_CHECKERS) $(TB_SOURCES) $(TB_DPI)
 
 tb-a-build: $(TB_A_BIN)
 
-$(TB_A_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI) $(TB_A_CHECKERS) $(TB_A_RTL_F)
+$(TB_A_BIN): $(TB_SOURCES) $(TB_HEADERS) $(TB_DPI) $(TB_A_CHECKERS) $(TB_A_RTL_F) $(TB_A_RTL)
 	mkdir -p $(TB_A_OBJ)
 	verilator $(TB_VFLAGS) -GVARIANT=1 -Mdir $(TB_A_OBJ) -o ag_tb_a \
 		-f $(TB_A_RTL_F) $(TB_A_CHECKERS) $(TB_SOURCES) $(TB_DPI)
