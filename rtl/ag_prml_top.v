@@ -120,6 +120,7 @@ module ag_prml_top (
   // TIMING RECOVERY
   wire [      AG_DCO_W-1:0] tr_dco_word;
   wire [         NCO_W-1:0] tr_nco_step;
+  wire [         NCO_W-1:0] tr_rate;  // DCO word (S) or NCO step (A), for the snapshot
   wire [         NCO_W-1:0] tr_nco_corr;
   wire                      tr_freq_lock;
   wire                      tr_phase_lock;
@@ -212,7 +213,7 @@ module ag_prml_top (
       .tr_clamp_min     (tr_clamp_min),
       .tr_clamp_max     (tr_clamp_max),
       .tr_sync_miss     (tr_sync_miss),
-      .tr_dco_word      (tr_dco_word),
+      .tr_rate          (tr_rate),
       .tr_integ         (tr_integ),
       .eq_valid_s4      (eq_valid_s4),
       .eq_coef_live     (eq_coef_live),
@@ -267,6 +268,7 @@ module ag_prml_top (
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign dco_word = AG_DCO_INIT_RESET;
+      assign tr_rate  = tr_nco_step;
     end else begin : g_variant_s
       // Unused in variant S
       /* verilator lint_off UNUSEDSIGNAL */
@@ -276,6 +278,7 @@ module ag_prml_top (
       assign cond_in_valid = 1'b1;
       assign cond_in_data  = adc_data;
       assign dco_word      = tr_dco_word;
+      assign tr_rate       = {{(NCO_W - AG_DCO_W) {1'b0}}, tr_dco_word};
     end
   endgenerate
 

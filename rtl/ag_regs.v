@@ -20,7 +20,7 @@ module ag_regs (
     tr_clamp_min,
     tr_clamp_max,
     tr_sync_miss,
-    tr_dco_word,
+    tr_rate,
     tr_integ,
     eq_valid_s4,
     eq_coef_live,
@@ -97,7 +97,7 @@ module ag_regs (
   input wire tr_clamp_min;
   input wire tr_clamp_max;
   input wire tr_sync_miss;
-  input wire [AG_DCO_W-1:0] tr_dco_word;
+  input wire [AG_NCO_W-1:0] tr_rate;
   input wire [AG_INTEG_W-1:0] tr_integ;
   input wire eq_valid_s4;
   input wire [AG_COEF_BUS_W-1:0] eq_coef_live;
@@ -720,7 +720,7 @@ module ag_regs (
       .lvl_levels          (lvl_levels),
       .regs_coef           (regs_coef),
       .regs_level          (regs_level),
-      .tr_dco_word         (tr_dco_word),
+      .tr_rate             (tr_rate),
       .tr_integ            (tr_integ),
       .snap_lock_bits      (snap_lock_bits),
       .snap_lock_words     (regs_lock_words_q),

@@ -12,7 +12,7 @@ module ag_regs_snap (
     lvl_levels,
     regs_coef,
     regs_level,
-    tr_dco_word,
+    tr_rate,
     tr_integ,
     snap_lock_bits,
     snap_lock_words,
@@ -66,7 +66,7 @@ module ag_regs_snap (
   input wire [AG_LVL_BUS_W-1:0] lvl_levels;
   input wire [AG_COEF_BUS_W-1:0] regs_coef;
   input wire [AG_LVL_BUS_W-1:0] regs_level;
-  input wire [AG_DCO_W-1:0] tr_dco_word;
+  input wire [AG_NCO_W-1:0] tr_rate;  // DCO word (S) or NCO step (A)
   input wire [AG_INTEG_W-1:0] tr_integ;
   input wire [LOCK_W-1:0] snap_lock_bits;
   input wire [DATA_W-1:0] snap_lock_words;
@@ -101,7 +101,7 @@ module ag_regs_snap (
   // STAGING COPY
   reg  [       DATA_W-1:0] stage_word_q;
   reg  [AG_COEF_BUS_W-1:0] stage_coef_q;
-  reg  [     AG_DCO_W-1:0] stage_dco_q;
+  reg  [     AG_NCO_W-1:0] stage_dco_q;
   reg  [   AG_INTEG_W-1:0] stage_integ_q;
   reg  [       LOCK_W-1:0] stage_lock_q;
   reg  [       DATA_W-1:0] stage_lock_words_q;
@@ -116,7 +116,7 @@ module ag_regs_snap (
   reg  [       DATA_W-1:0] copy_word_q;
   reg  [AG_COEF_BUS_W-1:0] copy_coef_q;
   reg  [ AG_LVL_BUS_W-1:0] copy_level_q;
-  reg  [     AG_DCO_W-1:0] copy_dco_q;
+  reg  [     AG_NCO_W-1:0] copy_dco_q;
   reg  [   AG_INTEG_W-1:0] copy_integ_q;
   reg  [       LOCK_W-1:0] copy_lock_q;
   reg  [       DATA_W-1:0] copy_lock_words_q;
@@ -187,7 +187,7 @@ module ag_regs_snap (
     if (snap_first) begin
       stage_word_q          <= snap_count_s3_q;
       stage_coef_q          <= eq_coef_live;
-      stage_dco_q           <= tr_dco_word;
+      stage_dco_q           <= tr_rate;
       stage_integ_q         <= tr_integ;
       stage_lock_q          <= snap_lock_bits;
       stage_lock_words_q    <= snap_lock_words;
@@ -222,7 +222,7 @@ module ag_regs_snap (
       copy_word_q          <= regs_word_count;
       copy_coef_q          <= regs_coef;
       copy_level_q         <= regs_level;
-      copy_dco_q           <= tr_dco_word;
+      copy_dco_q           <= tr_rate;
       copy_integ_q         <= tr_integ;
       copy_lock_q          <= snap_lock_bits;
       copy_lock_words_q    <= snap_lock_words;
@@ -247,7 +247,7 @@ module ag_regs_snap (
     if (snap_read_misc) begin
       case (snap_read_index)
         MISC_WORD: snap_read = copy_word_q;
-        MISC_DCO: snap_read[AG_DCO_W-1:0] = copy_dco_q;
+        MISC_DCO: snap_read[AG_NCO_W-1:0] = copy_dco_q;
         MISC_INTEG: snap_read[AG_INTEG_W-1:0] = copy_integ_q;
         MISC_LOCK: snap_read[LOCK_W-1:0] = copy_lock_q;
         MISC_LOCK_WORDS: snap_read = copy_lock_words_q;
