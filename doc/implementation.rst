@@ -105,9 +105,9 @@ in the unit.
      - 6,795.0 (``pclk``)
      -
    * - ``ag_regs``
-     - 13,186
-     - 2,332
-     - 779.8
+     - 13,246
+     - 2,336
+     - 792.5
      -
    * - ``ag_cond``
      - 4,176
@@ -115,14 +115,14 @@ in the unit.
      - 1,208.1
      -
    * - ``ag_tr``
-     - 11,496
+     - 12,134
      - 472
-     - 795.0
+     - 831.5
      -
    * - ``ag_eq``
      - 64,327
      - 4,375
-     - 826.2
+     - 839.0
      - 25,000 with LMS
    * - ``ag_lvl``
      - 16,390
@@ -130,9 +130,9 @@ in the unit.
      - 636.0
      -
    * - ``ag_vit``
-     - 23,648
+     - 25,407
      - 1,243
-     - 1,133.3
+     - 1,114.0
      - 18,000
    * - ``ag_out``
      - 152
@@ -142,17 +142,17 @@ in the unit.
    * - top level
      - 9
      - 4
-     - 1,572.1
+     - 1,581.5
      -
    * - Total
-     - 133,733
-     - 10,370
+     - 136,190
+     - 10,374
      - 636.0
      - 65,000
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,133.3 ps of slack. The worst path of the design is the level accumulator
+1,131.1 ps of slack. The worst path of the design is the level accumulator
 loop of ``ag_lvl``, from an accumulator through its shift, the borrow
 compare and the sum back to the accumulator (1,679 ps). The coefficient
 accumulators of ``ag_eq`` subtract both scaled updates before the marker
@@ -160,9 +160,9 @@ of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
 (1,516 ps), and the snapshot copy of ``eq_coef_live`` in ``ag_regs`` has
-779.8 ps of slack.
+792.5 ps of slack.
 
-The total is over the cell budget of the architecture by 68,733 cells.
+The total is over the cell budget of the architecture by 71,190 cells.
 ``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,327 with the LMS,
 which includes the delay lines of 29 conditioned and 25 equalized words
 that the gaps of variant A need. ``ag_lvl`` grew from 1,982 to 16,390
@@ -265,64 +265,63 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 6,795.0 (``pclk``)
      -
    * - ``ag_regs``
-     - 5,479
-     - 1,055
-     - 1,275.3
+     - 13,021
+     - 2,336
+     - 874.9
      -
    * - ``ag_interp``
-     - 10,230
+     - 10,010
      - 421
-     - 792.1
+     - 775.2
      - 5,000
    * - ``ag_cond``
-     - 4,144
+     - 4,176
      - 329
-     - 1,160.3
+     - 1,208.1
      -
    * - ``ag_tr``
-     - 10,724
-     - 477
-     - 932.2
+     - 10,407
+     - 478
+     - 930.1
      -
    * - ``ag_eq``
-     - 27,153
-     - 1,322
-     - 610.3
+     - 63,922
+     - 4,375
+     - 905.0
      - 25,000 with LMS
    * - ``ag_lvl``
-     - 1,982
-     - 224
-     - 1,516.4
+     - 16,390
+     - 1,490
+     - 636.0
      -
    * - ``ag_vit``
-     - 23,311
+     - 25,079
      - 1,243
-     - 1,126.5
+     - 1,070.4
      - 18,000
    * - ``ag_out``
-     - 548
+     - 555
      - 98
-     - 1,567.0
+     - 1,579.5
      -
    * - top level
      - 24
      - 4
-     - 1,613.8
+     - 1,592.8
      -
    * - Total
-     - 83,944
-     - 5,271
-     - 610.3
+     - 143,933
+     -
+     - 636.0
      - 65,000
 
-The worst path is the same one as in variant S, into the products of
-``ag_eq``. The worst path into ``ag_interp`` starts at the NCO step
-register of ``ag_tr`` and ends at the NCO position register, with 792 ps of
-slack. The ACS loop has 1,134.7 ps of slack. ``ag_interp`` is about twice
-its budget, and ``ag_out`` grows by its four-beat FIFO. The netlist has no
-latch. Registers without a reset are those of variant S, the data pipeline
-of the four interpolators and their positions, and the FIFO storage of
-``ag_out``.
+The worst path is the level loop of ``ag_lvl``, as in variant S. The worst
+path into ``ag_interp`` starts at the NCO step register of ``ag_tr`` and
+ends at the NCO position register, with 775 ps of slack. The ACS loop has
+1,070 ps of slack. ``ag_interp`` is about twice its budget, and ``ag_out``
+grows by its four-beat FIFO. The netlist has no latch. Registers without a
+reset are those of variant S, the data pipeline of the four interpolators
+and their positions, and the FIFO storage of ``ag_out``.
 
 Placement, routing and the fast corner are not part of ``make synth`` or
 ``make synth-a`` and were not run here.

@@ -106,22 +106,23 @@ no wire load, so they are optimistic until placement and routing are run
 |---|---|---|---|
 | BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.11e-2 against 1.09e-2 (1.02x) over 1,002,708 bits, one bit slip (seed 101) | `make ber` |
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.19e-2 (1.00x) over 1,000,776 bits, two slips (seed 101) | `make ber-fixed` |
-| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.55e-3 against 9.42e-3 (1.01x) over 1,000,776 bits, no slips (two jobs of 500,000 bits) | `make ber-a` |
+| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.99e-3 against 9.86e-3 (1.01x) over 1,004,640 bits, no slips | `make ber-a` |
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 38 of 40 at 1.6, 35 of 40 at 1.2, 36 of 40 at 0.8 Gbit/s | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 17 of 20 at 0.8, 19 of 20 at 1.2, 19 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.7% and 2.9% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +636 ps, A +636 ps (both in the level loop of `ag_lvl`) | `make synth`, `make synth-a` |
-| ACS loop slack at 2.35 ns, slow corner | one cycle | +1,133 ps (S), +1,070 ps (A), +1,113 ps alone | `make synth`, `make synth-a`, `make synth-vit` |
+| ACS loop slack at 2.35 ns, slow corner | one cycle | +1,131 ps (S), +1,070 ps (A), +1,113 ps alone | `make synth`, `make synth-a`, `make synth-vit` |
 | Interpolator alone at 2.35 ns | no negative slack | +370 ps, 9,026 cells | `make synth-interp` |
-| Cells, variant S | about 65,000 | 133,733 (`ag_eq` 64,327, `ag_vit` 23,648, `ag_lvl` 16,390, `ag_regs` 13,186, `ag_tr` 11,496, `ag_cond` 4,176) | `make synth` |
+| Cells, variant S | about 65,000 | 136,190 (`ag_eq` 64,327, `ag_vit` 25,407, `ag_lvl` 16,390, `ag_regs` 13,246, `ag_tr` 12,134, `ag_cond` 4,176) | `make synth` |
 | Cells, variant A | about 65,000 | 143,933 (`ag_interp` 10,010 in the top level) | `make synth-a` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
 | Interpolator unit test | every cycle against the model | 7 of 7 cases, about 194,000 words | `make test-interp` |
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded, in 382 s and 404 s of wall time over two runs with three tasks in parallel | `make formal-vit` |
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached, 38 s | `make formal-interp` |
-| Mutants (42 rows) | every row killed or proved equivalent, at most two waived | the 17 rows added or moved here: 11 killed, 6 survive; the other rows were not run again here (earlier run: 20 killed, 3 proved equivalent, 1 waived, 3 survived) | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 506 s with `-j8`, beside a synthesis run | `.ci/run` |
+| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 29 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), 1 waived (M24), 9 survive | `make mutants` |
+| Wall time of `make lint test elab` | about 10 minutes | 502 s on 8 cores, from a clean clone | `.ci/run` |
+| Wall time of the whole CI run (with `formal`, the three BER targets and `mutants`) | about 45 minutes | 2,226 s on 8 cores, from a clean clone with an empty HOME | `.ci/run` |
 
 ## Known issues
 
@@ -139,7 +140,7 @@ the build, and the test runner reads this list.
 - `ber` The ratio is met, but seed 101 slips once. The bit-exact model slips at the same place with adaptation on or off (phase lock drops near word 75,837 and returns near word 77,286), so the timing loop causes it, not the adaptation.
 - `ber-fixed` The same seed slips twice with fixed coefficients.
 - `mutants` Survivors: M21, M26 and M27 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
-- Area is far over the budget: 133,733 cells in variant S and 143,933 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
+- Area is far over the budget: 136,190 cells in variant S and 143,933 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
 - The phase lock flag can stay set while the loop slips slowly, because the criterion only bounds the sync spacing error. In one model run at +4% the loop was unlocked for about 100 frames with PHASE_LOCK high, and the LMS walked to another decision delay and stayed there.
 - The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - In variant A the model does not yet predict the snapshot, the quality measure and `state_at`, so the status tests and the live coefficient and level probe run in variant S only. The timing recovery checker `ag_tr_chk` describes variant S and is not bound in the variant A build.
