@@ -479,7 +479,7 @@ and ignore writes. Classes:
      - LOCK_CFG
      - static
      - RW
-     - 0x6F875440
+     - 0x64875440
      - [7:0] RUN_LO, [15:8] RUN_HI, [19:16] RUN_TOL, [23:20] TOTAL_TOL,
        [27:24] PHASE_TOL, [31:28] FINE_DEAD, sync detector and lock
        thresholds, meanings in the timing recovery notes
@@ -487,9 +487,11 @@ and ignore writes. Classes:
      - LOCK_TIME
      - static
      - RW
-     - 0x00000331
-     - [3:0] LOCK_COUNT, [7:4] UNLOCK_COUNT, [11:8] MISS_COUNT, sync
-       counts of the lock detector, meanings in the timing recovery notes
+     - 0x22207331
+     - [3:0] LOCK_COUNT, [7:4] UNLOCK_COUNT, [11:8] MISS_COUNT,
+       [15:12] SCORE_LOG2, [23:16] SCORE_MIN, [27:24] UNLOCK_BLOCKS,
+       [31:28] CLUSTER_MARGIN, block and sync counts of the lock detector,
+       meanings in the timing recovery notes
    * - 0x120
      - NCO_INIT
      - static

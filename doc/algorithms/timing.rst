@@ -8,9 +8,11 @@ frame, a zero-crossing phase detector takes an error from every crossing of
 the four sample pairs of a word, and a PI loop filter turns both into the
 DCO word. A lock detector reports frequency and phase lock, switches the
 loop from acquisition to tracking gains and drops back to acquisition when
-lock is lost. The structure follows the FD, PD, loop filter and DCO of the
-parallel data PLL in "Parallel Data Extraction Architecture for High-speed
-Playback of High-density Optical Disc" (Choi), section 2.
+lock is lost. Frequency lock comes from the sync spacing. Phase lock comes
+from a score of the phase detector over blocks of words, and the syncs
+then watch for slips. The structure follows the FD, PD, loop filter and
+DCO of the parallel data PLL in "Parallel Data Extraction Architecture for
+High-speed Playback of High-density Optical Disc" (Choi), section 2.
 
 Everything below is bit exact. A model that follows these notes produces
 the same DCO word, lock flags and clamp flags as the RTL for every word.
@@ -180,23 +182,37 @@ For each word *n*, in order, each tracker first sets ``ppos = min(ppos +
    and ``ok = (lo <= len <= hi)``:
 
    a. If ``pend = 1``: the waiting candidate is *accepted* when ``len <=
-      hi`` and ``ok = 0``, with total ``ptotal`` and distance ``ppos``.
-      ``pend = 0`` in every case. A following run that also qualifies
-      replaces the waiting candidate (step b), because the run before a
-      sync is often a long data run and the one after it rarely is.
-   b. If ``prev9 = 1`` and ``ok = 1`` the two runs form a candidate with
-      total ``prevlen + len``. Its reference point is the crossing between
-      them, at distance ``age + 32`` from the start of the next word. With
-      ``c >= 2`` the run after it is short and ends in this word, so the
-      candidate is accepted at once with that total and distance. With
-      ``c = 1`` it waits: ``pend = 1``, ``ptotal = prevlen + len``, ``ppos
-      = age + 32``.
-   c. ``prev9 = ok AND (c = 1)``, ``prevlen = min(len, 255)``, ``age = 32
-      - p2``.
+      hi`` and ``ok = 0``, with total ``ptotal`` and distance ``ppos``. It
+      is also accepted when ``ok = 1`` and ``r1 - len > CLUSTER_MARGIN``,
+      where ``r1 = ptotal - prevlen`` is the first run of the waiting
+      candidate. This run is then taken as the 8T data run after the sync,
+      and ``keep = 1`` for steps b and c (``keep = 0`` otherwise). ``pend =
+      0`` in every case. A following run that qualifies and is not kept out
+      replaces the waiting candidate (step b), because the run before a sync
+      is often a long data run and the one after it rarely is.
+   b. If ``prev9 = 1``, ``ok = 1`` and ``keep = 0`` the two runs form a
+      candidate with total ``prevlen + len``. Its reference point lies at
+      ``(c0 + 2*c1 + c2)/4`` of its three crossings, ``c1`` being the
+      crossing between the runs, so its distance from the start of the next
+      word is ``d = age + 32 - ((len - prevlen) >> 2)``. With ``c >= 2`` the
+      run after it is short and ends in this word, so the candidate is
+      accepted at once with that total and distance. With ``c = 1`` it
+      waits: ``pend = 1``, ``ptotal = prevlen + len``, ``ppos = d``.
+   c. ``prev9 = ok AND (c = 1) AND (keep = 0)``, ``prevlen = min(len,
+      255)``, ``age = 32 - p2``.
 
-At most one candidate is accepted per word (a needs ``ok = 0``, b needs
-``ok = 1``). Its distance ``pos`` is always measured to the start of word
-*n+1*.
+At most one candidate is accepted per word (a accepts with ``ok = 0`` or
+``keep = 1``, b needs ``ok = 1`` and ``keep = 0``). Its distance ``pos`` is
+always measured to the start of word *n+1*.
+
+The cluster rule settles the common case of three qualifying runs in a
+row. With an 8T data run before the sync the first run is the short one,
+so the later pair is taken as before. With an 8T run after the sync the
+third run is the short one, and the rule keeps the first pair. Without it
+the sync point moves by one 9T run (72 eighths), which costs two or three
+frames of acquisition. The three-crossing point spreads the crossing noise
+over the two 9T runs, and its standard deviation is 0.61 of that of the
+middle crossing alone.
 
 Sync timing
 ~~~~~~~~~~~
@@ -213,7 +229,7 @@ Sync timing
      - 0
      - a sync reference is held
    * - ``tsync``
-     - -15520 to 17311
+     - -16480 to 17311
      - 0
      - distance from the reference to the start of the current word, minus
        15456. It holds while ``refok = 0``
@@ -225,6 +241,11 @@ Sync timing
      - -40 to 40
      - 0
      - reference correction due at the next word
+   * - ``second``
+     - 0, 1
+     - 0
+     - the first window of the reference passed, and its confirmation is
+       sought at two frames
    * - ``altok``
      - 0, 1
      - 0
@@ -233,66 +254,212 @@ Sync timing
      - 0 to 32767
      - 0
      - distance from the alternate reference to the start of the next word
-   * - ``good``, ``bad``
+   * - ``held``
+     - 0, 1
+     - 0
+     - the reference has been placed on a sync in phase lock
+   * - ``frac``
+     - 0 to 7
+     - 0
+     - eighths of an eighth by which the reference lags its moves
+   * - ``good``
      - 0 to 15
      - 0
-     - confirmed syncs in a row inside and outside PHASE_TOL
+     - confirmed syncs inside PHASE_TOL since the reference was held
+   * - ``bad``
+     - 0 to 15
+     - 0
+     - confirmed syncs outside PHASE_TOL, less those inside, since the
+       reference was held
    * - ``flock``, ``plock``
      - 0, 1
      - 0
      - frequency lock, phase lock
 
-After the run steps of word *n*, using ``flock`` and ``plock`` from before
-the word, let ``t = tsync + 32 - adj`` and then set ``adj = 0``, and let
-``altpos = min(altpos + 32, 32767)``.
+The sync timing of word *n* comes after the run steps and the phase score
+of the word (section "Order within a word"). ``F`` is ``flock`` before the
+word and ``P`` is ``plock`` after the phase score. Let ``t = tsync + 32 -
+adj`` and then set ``adj = 0``, and let ``altpos = min(altpos + 32,
+32767)``.
 
 1. If ``refok = 0`` and a candidate is accepted, it becomes the reference:
-   ``refok = 1``, ``tsync = pos - 15456``. Nothing else changes.
+   ``refok = 1``, ``second = 0``, ``tsync = pos - 15456``. Nothing else
+   changes.
 2. If ``refok = 1``, an accepted candidate is *confirmed* when ``|span|
-   <= 1024`` and ``|dev| <= TOTAL_TOL``, where
+   <= W`` and ``|dev| <= TOTAL_TOL``, where ``W = 1024`` if ``second = 0``
+   and ``W = 2048`` if ``second = 1``, and
 
    .. code-block:: text
 
       span = t - pos
-      dev  = total - 144 - (span >> 7)
+      dev  = total - 144 - (span >> (7 + second))
 
-   ``span`` is the spacing error in eighths. ``dev`` compares the two 9T
-   lengths with 18T at the sampling rate that ``span`` implies (144/15456
-   is close to 1/128), which rejects a candidate that pairs a sync run
-   with a neighbouring data run.
+   ``span`` is the spacing error in eighths, over one frame or, with
+   ``second = 1``, over two. ``dev`` compares the two 9T lengths with 18T
+   at the sampling rate that ``span`` implies (144/15456 is close to
+   1/128), which rejects a candidate that pairs a sync run with a
+   neighbouring data run.
 
-   - Confirmed: a *fine event* with ``err = span`` occurs if ``plock = 0``
-     and ``|span| > 4*FINE_DEAD``, and then
-     ``adj = (span >> 5) + (span >> 7)``. Then ``tsync = pos - 15456``,
-     ``flock = 1``, ``miss = 0``. If ``|span| <= PHASE_TOL`` then
-     ``good = min(good + 1, 15)`` and ``bad = 0``, else
-     ``bad = min(bad + 1, 15)`` and ``good = 0``. ``plock = 1`` if
-     ``good >= max(LOCK_COUNT, 1)``, and ``plock = 0`` if
-     ``bad >= max(UNLOCK_COUNT, 1)``.
-   - Not confirmed and ``t > 1024`` (the window has passed): with ``flock
-     = 1`` a flywheel reference one frame on, ``tsync = t - 15456``, and
-     ``miss = min(miss + 1, 15)``. With ``flock = 0`` and ``altok = 1``
-     the alternate reference takes over, ``tsync = altpos - 15456``. With
-     ``flock = 0`` and ``altok = 0`` the reference is dropped, ``refok =
-     0``. In all three cases ``altok = 0``.
+   - Confirmed: ``miss = 0``, and then one of the following.
+
+     - ``P = 0``: with ``err = span >> second``, a *fine event* occurs if
+       ``|err| > 4*FINE_DEAD``, and then ``adj = (err >> 5) + (err >>
+       7)``. Then ``tsync = pos - 15456``, ``flock = 1`` and ``second =
+       0``.
+     - ``P = 1`` and ``held = 0``: ``tsync = pos - 15456`` and ``frac =
+       0``. If ``|span| <= 4*FINE_DEAD`` then ``held = 1`` and ``good =
+       1``.
+     - ``P = 1`` and ``held = 1``: with ``s = clampw(span, -PHASE_TOL,
+       PHASE_TOL)`` and ``m = frac + s``, ``tsync = t - 15456 - (m >> 3)``
+       and ``frac = m - 8*(m >> 3)``. If ``|span| <= PHASE_TOL`` then
+       ``good = min(good + 1, 15)`` and ``bad = max(bad - 1, 0)``.
+       Otherwise ``bad = min(bad + 1, 15)``, and if ``bad >=
+       max(UNLOCK_COUNT, 1)`` a slip is reported: ``plock = 0`` and
+       ``tsync = pos - 15456``.
+
+   - Not confirmed and ``t > W`` (the window has passed): with ``F = 1``
+     a flywheel reference one frame on, ``tsync = t - 15456``, and ``miss =
+     min(miss + 1, 15)``. With ``F = 0`` and ``altok = 1`` the alternate
+     reference takes over, ``tsync = altpos - 15456`` and ``second = 0``.
+     With ``F = 0``, ``altok = 0`` and ``second = 0`` the reference runs on
+     to its second frame, ``tsync = t - 15456`` and ``second = 1``. With
+     ``F = 0``, ``altok = 0`` and ``second = 1`` the reference is dropped,
+     ``refok = 0``. In all four cases ``altok = 0``.
    - Otherwise ``tsync = t``.
    - An accepted candidate that is not confirmed becomes the alternate
      reference, ``altok = 1`` and ``altpos = pos``, unless the window
-     passed in this word with ``flock = 0``. A reference that turns out
-     not to be a sync thus costs no more than the rest of its window,
-     because the true sync seen meanwhile takes over.
+     passed in this word with ``F = 0``. A reference that turns out not to
+     be a sync thus costs no more than the rest of its window, because the
+     true sync seen meanwhile takes over.
 
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
-   ``miss = 0``, ``refok = 0``. This is the loss of lock.
-4. If ``flock = 0`` then ``plock = 0``. If ``refok = 0`` then ``altok =
-   0``.
+   ``miss = 0``, ``refok = 0``. This is the loss of frequency lock.
+4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 2,
+   or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
+   "Phase score"). If ``plock = 0`` then ``held = 0``, ``frac = 0``,
+   ``good = 0`` and ``bad = 0``. If ``refok = 0`` then ``altok = 0`` and
+   ``second = 0``.
+
+Before frequency lock a missed sync would cost two frames, because at a 4%
+offset a reference cannot run on over it: two frames drift by 1,236
+eighths, outside the one-frame window. A reference whose window passes
+with no other candidate seen therefore waits for a second window at two
+frames, twice as wide, and a sync confirmed there gives a fine event from
+half its span. The two windows do not overlap.
+
+Before phase lock the reference is placed on every confirmed sync, so each
+spacing measures one frame at the current rate. In phase lock the sampling
+follows the bits, and a sync should fall exactly one frame after the last
+one. The first confirmed sync in phase lock places the reference, which
+takes up the phase that the loop pulled in after the fine event. From then
+on the reference runs on by whole frames and moves towards each sync by an
+eighth of its clipped span, with ``frac`` keeping the remainder, so it
+settles on the mean sync position and a single noisy crossing never moves
+it far. A slip of one bit then shows as a span near 8 at every later sync
+until it is reported. While the loop pulls in the frequency step that
+caused the slip its phase lags, and the spans can fall back inside
+PHASE_TOL now and then. ``bad`` therefore counts up and down rather than
+in a row, and UNLOCK_COUNT net syncs outside report the slip. The sync
+that reports it places the reference, so the slipped bit does not show
+again after the loop relocks. ``good`` only grows in phase lock and sets
+the gear.
 
 The correction of a fine event reaches the sampling some 20 words after the
 sync, and the samples in between still run at the old rate. ``adj`` moves
 the new reference by that amount, about 3.9% of the error, one word later,
 so the next spacing measures the corrected rate only. A shift of 1/16
 would leave about 2% of the first error in the next spacing (13 eighths
-from a 4% offset), enough to push many runs past PHASE_TOL.
+from a 4% offset) for the acquisition loop to pull in.
+
+Phase score
+~~~~~~~~~~~
+
+Phase lock is judged from the crossings themselves. In lock a crossing
+lies near the bit boundary, half way between samples, and with a uniform
+phase it lies anywhere. Each crossing of pair *j* scores
+
+.. code-block:: text
+
+   sc(j) = +1   if f(j) is 3, 4 or 5      (|e(j)| <= 1)
+            0   if f(j) is 2 or 6
+           -1   if f(j) is 0, 1, 7 or 8   (|e(j)| >= 3)
+
+and the word score ``S(n)`` is the sum of ``sc(j)`` over the crossings of
+word *n* (-4 to 4), or 0 for a word with ``def(n)`` set. The scores are
+summed over blocks of ``B = 2^L`` words, where ``L = clampw(SCORE_LOG2, 7,
+8)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Range
+     - Start
+     - Meaning
+   * - ``bword``
+     - 0 to 255
+     - 0
+     - words of the current block before the current word
+   * - ``bsum``
+     - -1024 to 1024
+     - 0
+     - score of the current block
+   * - ``bdef``
+     - 0, 1
+     - 0
+     - the current block holds a defect word
+   * - ``passes``, ``fails``
+     - 0 to 15
+     - 0
+     - blocks in a row at least SCORE_MIN and below zero
+
+For each word *n*, with ``F`` being ``flock`` before the word:
+
+1. ``bsum = bsum + S(n)``, ``bdef = bdef OR def(n)``.
+2. If ``bword < B - 1``: ``bword = bword + 1``. Nothing else changes.
+3. Otherwise the block ends. If ``bdef = 0``:
+
+   - ``passes = min(passes + 1, 15)`` if ``bsum >= max(SCORE_MIN, 1)``,
+     else ``passes = 0``.
+   - ``fails = min(fails + 1, 15)`` if ``bsum < 0``, else ``fails = 0``.
+   - If ``fails >= max(UNLOCK_BLOCKS, 1)`` then ``plock = 0``. Otherwise,
+     if ``F = 1`` and ``passes >= max(LOCK_COUNT, 1)``, then ``plock =
+     1``.
+
+   In both cases ``bword = 0``, ``bsum = 0`` and ``bdef = 0``.
+
+A restart (step 4 of the sync timing) sets ``bword``, ``bsum``, ``bdef``,
+``passes`` and ``fails`` to 0, so the next block starts with the next word.
+Blocks otherwise follow each other from word 0 of the run.
+
+In lock at 20 dB a crossing scores about +0.35 on average, and a block of
+128 words sums to about 55 with a standard deviation near 9. A loop that
+slips through every phase sums to about 0, and one that slips slowly spends
+longer near lock and sums to about 10. SCORE_MIN sits between the two. A
+block that holds a defect word neither sets nor clears phase lock, so a
+blank shows on STATUS.DEFECT but leaves PHASE_LOCK and NOLOCK as they were
+(PHASE_LOCK then falls only with frequency lock, after MISS_COUNT missed
+syncs). Because a fine event restarts the block, phase lock waits for one
+whole block of the corrected loop, 512 bits at the reset values. Clearing
+takes a sum below zero, a sustained error of more than about a quarter of a
+bit, rather than one below SCORE_MIN, so a lock with a residual edge offset
+or at a lower SNR is not dropped.
+
+Order within a word
+~~~~~~~~~~~~~~~~~~~
+
+For every word the steps run in this order, each using the results of the
+ones before:
+
+1. the run steps of both trackers, and the choice of candidate by ``flock``
+   before the word;
+2. the phase score, which may set or clear ``plock``;
+3. the sync timing, steps 1 to 4, judged with ``plock`` from step 2.
+
+So a slip reported by a sync wins over a block that sets phase lock in the
+same word, a block that clears phase lock lets a sync of the same word make
+a fine event, and a block cannot set phase lock after a clear inside it,
+because the clear restarts the block.
 
 Event to correction
 ~~~~~~~~~~~~~~~~~~~
@@ -334,6 +501,15 @@ The DCO word uses the integrator before the update of the same word. For a
 word with ``def(n)`` set, ``P(n) = G(n) = 0`` and ``I`` keeps its value, so
 a correction due at that word is lost. The frequency is held.
 
+When frequency lock falls in word *n* (step 3 of the sync timing), the
+loop step of word *n* runs as above and then ``I`` takes its start value
+(``DCO_INIT * 65536``, or ``NCO_INIT * 65536`` in variant A) and the event
+steps hold zero (``q0 = q1 = q2 = 0``). Acquisition thus starts
+again from the programmed frequency. A first confirmation that pairs two
+unrelated candidates inside the window is rare, but its fine event can
+move the frequency by several percent, out of reach of the window, and
+without the restart no sync would confirm again.
+
 KP gives 2^(8-KP) codes per eighth of error and KI gives 2^-KI codes per
 eighth per word. One code is 4e-5 of the frequency at 1.6 GHz and 8e-5 at
 0.8 GHz, so the loop gain in phase doubles from the top rate to the bottom
@@ -348,35 +524,36 @@ Gains
 -----
 
 The live loop gain word holds four right shifts of 0 to 15 from
-LOOP_GAIN. The gains of a word depend on ``plock`` and ``good`` before the
-word:
+LOOP_GAIN. The gains of a word depend on ``good`` before the word, which
+is 0 whenever ``plock`` is 0:
 
 .. list-table::
    :header-rows: 1
 
-   * - ``plock``
-     - ``good``
+   * - ``good``
      - KP
      - KI
-   * - 0
-     - any
+   * - 0, 1
      - ``KP_ACQ``
      - ``KI_ACQ``
-   * - 1
-     - 0 to 5
+   * - 2 to 5
      - ``max(KP_TRK - 1, 0)``
      - ``max(KI_TRK - 1, 0)``
-   * - 1
-     - 6 to 15
+   * - 6 to 15
      - ``KP_TRK``
      - ``KI_TRK``
 
-The middle gear runs at twice the tracking gains for the first syncs after
-phase lock, so the integrator pulls in the few codes of frequency error
-that the noisy acquisition loop hands over before the narrow tracking loop
-takes it. Without it the tracking loop can slip slowly with a frequency
-error below PHASE_TOL per frame. ``good`` is not cleared by a loss of lock.
-No gear change moves integrator state.
+Phase lock comes a block after the fine event, when the integrator still
+holds several codes of the error that the spacing measurement leaves (its
+noise is near 5 codes at 1.6 GHz). The acquisition gains therefore stay on
+for two frames, until the second good sync in phase lock, while the
+acquisition integrator pulls that error in with a time constant near one
+frame. The middle gear then runs at twice the tracking gains up to the
+sixth good sync, so the integrator takes the last codes before the narrow
+tracking loop does. The middle gear holds about 5 codes of frequency error
+at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
+neither may take over straight after the fine event. No gear change moves
+integrator state.
 
 While ``regs_enable`` is low the live word loads ``regs_loop_gain`` on
 every cycle. While enabled it loads ``regs_loop_gain`` with the marked word
@@ -417,10 +594,10 @@ no result. Each state above changes only in its own stage.
    * - 1
      - crossing flags and fractions of the four pairs
    * - 2
-     - ``E(n)``, run trackers
+     - ``E(n)``, ``S(n)``, run trackers
    * - 3
-     - sync timing, fine event, ``tr_freq_lock``, ``tr_phase_lock``,
-       ``P(n)`` and ``G(n)``
+     - phase score, sync timing, fine event, ``tr_freq_lock``,
+       ``tr_phase_lock``, ``P(n)`` and ``G(n)``
    * - 4
      - loop step: ``tr_dco_word``, clamp flags, integrator, event steps
 
@@ -461,8 +638,9 @@ LOCK_CFG (static):
      - largest ``|dev|`` of a confirmed sync, eighths
    * - [27:24]
      - PHASE_TOL
-     - 15
-     - largest ``|span|`` that counts towards phase lock, eighths
+     - 4
+     - largest ``|span|`` of a good sync in phase lock, and the clip of the
+       span that moves the reference, eighths
    * - [31:28]
      - FINE_DEAD
      - 6
@@ -480,17 +658,37 @@ LOCK_TIME (static):
    * - [3:0]
      - LOCK_COUNT
      - 1
-     - confirmed syncs in a row inside PHASE_TOL that set phase lock
+     - score blocks in a row at least SCORE_MIN that set phase lock
    * - [7:4]
      - UNLOCK_COUNT
      - 3
-     - confirmed syncs in a row outside PHASE_TOL that clear phase lock
+     - net count of confirmed syncs outside PHASE_TOL (each one inside
+       takes one off) that reports a slip
    * - [11:8]
      - MISS_COUNT
      - 3
      - missed syncs in a row that clear frequency lock
+   * - [15:12]
+     - SCORE_LOG2
+     - 7
+     - log2 of the score block in words, 7 or 8 (below 7 acts as 7, above
+       8 as 8)
+   * - [23:16]
+     - SCORE_MIN
+     - 32
+     - smallest block score that passes
+   * - [27:24]
+     - UNLOCK_BLOCKS
+     - 2
+     - score blocks in a row below zero that clear phase lock
+   * - [31:28]
+     - CLUSTER_MARGIN
+     - 2
+     - eighths by which the first of three qualifying runs must exceed the
+       third to keep the first pair
 
-A zero count acts as one.
+A zero count, and a SCORE_MIN of zero, act as one. SCORE_MIN is compared
+with the sum of a whole block, so it must be scaled with the block length.
 
 LOOP_GAIN (shadow, group 2), timing fields:
 
@@ -535,128 +733,274 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
 - The sync spacing has the same end-point noise over 1,932 bits, a
   standard deviation near 3 eighths, or 0.02% (5 codes at 1.6 GHz). One
   confirmed spacing takes a 4% offset to within the pull-in range of the
-  acquisition gains (about 0.1%).
-- A 1,932-bit frame is the unit of the lock timeline. From a 4% offset the
-  first sync seen becomes the reference (within one frame), the next one
-  gives the fine event and frequency lock, and the one after that,
-  confirmed within PHASE_TOL, gives phase lock. That is three syncs, at
-  most about 5,800 bits plus the start offset into the frame, against the
-  8,000-bit target. A missed or rejected sync, or a first measurement that
-  pairs a sync run with the 8T data run before it (a 9T shift, 0.47%),
-  costs one frame.
+  acquisition gains (about 0.1%). The acquisition integrator takes the
+  rest with a time constant near one frame, which sets the two frames of
+  acquisition gains after phase lock.
+- In lock a crossing scores +0.35 on average, and a block of 128 words
+  (about 150 crossings) sums to about 55 with a standard deviation near 9
+  at every rate, and to about 62 with the extreme asymmetry of the channel
+  notes. A phase that slips through every value sums to 0 with a standard
+  deviation near 10, and a loop that slips slowly to about 10. SCORE_MIN =
+  32 passes a locked block with a probability above 99% and a slipping one
+  with about 2%. Blocks of 64 words would cut both margins by a factor of
+  1.4 in standard deviations, so SCORE_LOG2 is 7 or 8.
+- A frame is the unit of the lock timeline. The testbench raises
+  CTRL.ENABLE some 25 to 50 edges after its channel starts, so the sync at
+  bit 0 is missed. The sync near bit 1,932 becomes the reference, the one
+  near bit 3,864 gives the fine event and frequency lock, and the block
+  that starts there gives phase lock 512 bits later, near bit 4,400. A
+  missed sync costs one frame through the second window (near bit 6,300),
+  and so does a first spacing with a 9T shift, which the next spacing
+  corrects. Two such losses come close to the 8,000-bit target.
+- In phase lock the span of the three-crossing sync point against the
+  moving reference has a standard deviation near 1.4 eighths. A span
+  beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),
+  and a slip of 8 eighths stays beyond it.
 
 Closed-loop results
 -------------------
 
-We ran the bit-exact loop (these notes, which the RTL matches word for
-word) on the channel and front-end models of the channel notes with the
-conditioning model ahead of it, at 20 dB, PREFILTER = 0 and the reset
-values above. DCO_INIT is the nominal code of the rate (15000, 8750 and
-2500) and the channel runs 40,000 ppm fast or slow. Lock time is counted
-in channel bits from word 0 to the point after which the flag stays set.
-Each run starts at a random point of the frame, with 20 seeds for every
-rate and offset.
+We ran the bit-exact loop of these notes in closed loop with the
+conditioning model ahead of it, through the DCO and ADC model of the
+testbench in variant S and through the fixed-rate ADC and the interpolator
+model in variant A. The channel is that of the channel notes at 20 dB with
+the testbench's default asymmetry (0.05 of mark length and of amplitude),
+with PREFILTER = 0 and the reset values above.
+
+Lock
+~~~~
+
+The runs are exactly the scenarios of the testbench lock tests: channel
+seeds 100 · *s* + *i* with *s* = 3, 4, 5 (variant S, *i* = 0 to 19) and
+46, 47, 48 (variant A, *i* = 0 to 9), each at +4% and -4%, DCO_INIT or
+NCO_INIT at the nominal rate, and a channel that starts with a sync at
+channel edge 0. At 1.55 Gbit/s +4% the channel runs at 1.55 Gbit/s and
+NCO_INIT starts 4% high, as in the testbench. CTRL.ENABLE rises at the
+edge at which the testbench raised it (23 to 58 edges after channel edge
+0, read from a testbench run of each test), and the first scenario at 1.2
+and 0.8 Gbit/s keeps the DCO at code 15000 for its first 13 and 17 cycles,
+as the testbench does. The runs last 16,000 bits. Lock time is counted in
+channel bits from channel edge 0 to the point after which both flags stay
+set.
 
 .. list-table::
    :header-rows: 1
 
-   * - Rate
+   * - Variant
+     - Rate
      - Offset
-     - Runs
      - Both flags within 8,000 bits
-     - Median phase lock
-     - Slowest phase lock
-   * - 1.6 Gbit/s
+     - Median
+     - Slowest
+   * - S
+     - 1.6 Gbit/s
      - +4%
-     - 20
-     - 17
-     - 5,450
-     - 11,607
-   * - 1.6 Gbit/s
+     - 20 of 20
+     - 4,405
+     - 6,331
+   * - S
+     - 1.6 Gbit/s
      - -4%
-     - 20
-     - 19
-     - 5,340
-     - 8,318
-   * - 1.2 Gbit/s
+     - 19 of 20
+     - 4,904
+     - 8,261
+   * - S
+     - 1.2 Gbit/s
      - +4%
-     - 20
-     - 19
-     - 5,170
-     - 11,611
-   * - 1.2 Gbit/s
+     - 18 of 20
+     - 4,912
+     - 9,285
+   * - S
+     - 1.2 Gbit/s
      - -4%
-     - 20
-     - 18
-     - 5,315
-     - 8,317
-   * - 0.8 Gbit/s
+     - 20 of 20
+     - 4,399
+     - 5,423
+   * - S
+     - 0.8 Gbit/s
      - +4%
-     - 20
-     - 20
-     - 5,112
-     - 7,238
-   * - 0.8 Gbit/s
+     - 20 of 20
+     - 4,403
+     - 6,845
+   * - S
+     - 0.8 Gbit/s
      - -4%
-     - 20
-     - 17
-     - 5,352
-     - 11,609
+     - 19 of 20
+     - 4,652
+     - 12,639
+   * - A
+     - 1.55 Gbit/s
+     - +4%
+     - 10 of 10
+     - 4,400
+     - 6,332
+   * - A
+     - 1.55 Gbit/s
+     - -4%
+     - 10 of 10
+     - 4,906
+     - 5,418
+   * - A
+     - 1.2 Gbit/s
+     - +4%
+     - 10 of 10
+     - 4,401
+     - 4,912
+   * - A
+     - 1.2 Gbit/s
+     - -4%
+     - 9 of 10
+     - 4,907
+     - 14,052
+   * - A
+     - 0.8 Gbit/s
+     - +4%
+     - 10 of 10
+     - 4,398
+     - 6,332
+   * - A
+     - 0.8 Gbit/s
+     - -4%
+     - 10 of 10
+     - 4,397
+     - 6,332
 
-Frequency lock was reached in every run, at a median of 3,369 bits and at
-most 7,263 bits.
+Frequency lock came at a median of 3,886 bits. The target is not met on
+every run yet. The five late runs have these causes:
 
-Steady-state RMS timing error, over the last 16,000 samples of 48,000-bit
-runs:
+- S 1.6 Gbit/s -4%, seed 312: the sync near bit 3,864 is lost and a false
+  candidate seen in the same frame takes over as the alternate, so the
+  second window is not used. Phase lock at 8,261.
+- S 1.2 Gbit/s +4%, seeds 408 and 409: the first spacing has a 9T shift.
+  An 8T run after the sync reads as long as the 9T runs, which defeats the
+  cluster rule, and the shifted reference then costs two more fine events.
+  Phase lock at 8,260 and 9,285.
+- S 0.8 Gbit/s -4%, seed 515, and A 1.2 Gbit/s -4%, seed 4705: two
+  unrelated candidates 825 and 888 eighths apart confirm each other, and
+  the fine event moves the frequency outside the window. Frequency lock
+  falls after three missed syncs, the integrator restarts, and phase lock
+  comes at 12,639 and 14,052.
+
+With the enable edge fixed at 36 instead, variant S again gives 116 of 120
+in time, with seeds 312 and 315 (a false confirmation) at -4% and 1.6
+Gbit/s, 408 at +4% and 1.2 Gbit/s, and 515 late. The same harness with the
+previous rules gave 110 of 120 in variant S and 55 of 60 in variant A,
+failing the scenarios that the testbench failed. The model target test
+runs the first five channel seeds of each test and the late scenarios
+above.
+
+With the extreme asymmetry of the channel notes (0.25 of mark length and
+0.2 of amplitude, and its mirror), two seeds at ±4% for every rate of both
+variants (48 runs, 16,000 bits, the start of the lock tests) locked within
+6,334 bits. With a 2,000-bit blank at bit 12,000, after lock, in three
+seeds at ±4% for every rate of both variants (36 runs), phase lock never
+fell, and the loops were locked 8,000 bits after the blank.
+
+Timing error
+~~~~~~~~~~~~
+
+Steady-state RMS timing error over the last 16,000 samples of 48,000-bit
+runs, from ±4%, with the channel seeds 1 to 5 and the start of the lock
+tests:
 
 .. list-table::
    :header-rows: 1
 
-   * - Rate
-     - Offset
+   * - Variant
+     - Rate
      - Runs at most 3% of *T*
      - Median
      - Largest
-   * - 1.6 Gbit/s
-     - +4%
-     - 19 of 20
-     - 1.3%
-     - 28% (slipping)
-   * - 1.6 Gbit/s
-     - -4%
-     - 19 of 20
-     - 1.5%
-     - 4.5%
-   * - 1.2 Gbit/s
-     - +4%
-     - 19 of 20
-     - 1.5%
-     - 30% (slipping)
-   * - 1.2 Gbit/s
-     - -4%
-     - 19 of 20
+   * - S
+     - 1.6 Gbit/s
+     - 10 of 10
+     - 1.2%
+     - 1.6%
+   * - S
+     - 1.2 Gbit/s
+     - 10 of 10
+     - 1.2%
      - 1.9%
-     - 4.4%
-   * - 0.8 Gbit/s
-     - +4%
-     - 20 of 20
+   * - S
+     - 0.8 Gbit/s
+     - 10 of 10
+     - 1.9%
+     - 2.2%
+   * - A
+     - 1.55 Gbit/s
+     - 8 of 10
+     - 2.8%
+     - 3.2%
+   * - A
+     - 1.2 Gbit/s
+     - 8 of 10
+     - 2.5%
+     - 3.2%
+   * - A
+     - 0.8 Gbit/s
+     - 9 of 10
      - 2.0%
-     - 2.6%
-   * - 0.8 Gbit/s
-     - -4%
-     - 18 of 20
-     - 2.3%
-     - 3.9%
+     - 3.2%
 
-Neither target is met on every run yet. Most of the late locks come from a
-9T shift at one end of a spacing after frequency lock. It reads as a
-spacing error near 72 eighths and is taken as a fine event, and the wrong
-correction it leaves costs two or three more frames. The two slipping runs
-end with a frequency error near 5 codes (0.024%), one after such a chain of
-fine events and one after a fine event 10 eighths off. The phase drifts by
-about 4 eighths per frame, which stays inside PHASE_TOL and is close to the
-spacing noise, so the phase lock flag is set although the tracking loop
-slips about once every two frames. The other runs above 3% lie between
-3.0% and 4.5% and are set by the phase detector noise at the tracking
-gains, which is largest at 0.8 Gbit/s because one code is twice the
-relative step there.
+Variant A misses the 3% target on 5 of 30 runs, as it did with the
+previous lock rules (7 of 30, largest 3.7%). The error comes from the
+tracking gains with the interpolator, not from the lock detector. Over
+eighteen runs of 200,000 bits at 0 ppm (three seeds for every rate of both
+variants, 3.6 Mbit in all) phase lock never fell after it was first set.
+
+Slip detection
+~~~~~~~~~~~~~~
+
+The channel notes have no frequency step yet, so we modelled one locally:
+a channel whose bit period changes at bit 24,000 + 97 · *s* (seeds *s* = 1
+to 10), at a bit boundary, after the loop has locked and reached tracking
+gains. A +1% step makes the tracking loop slip about 19 bits per frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Rate
+     - Step
+     - Slips reported
+     - Phase lock falls after the step, median
+     - Latest
+   * - S
+     - 1.6 Gbit/s
+     - +1%
+     - 10 of 10
+     - 4,567
+     - 6,353
+   * - S
+     - 1.2 Gbit/s
+     - +1%
+     - 10 of 10
+     - 4,468
+     - 4,904
+   * - S
+     - 0.8 Gbit/s
+     - +1%
+     - 10 of 10
+     - 4,369
+     - 4,903
+   * - A
+     - 1.55 Gbit/s
+     - +1%
+     - 10 of 10
+     - 4,467
+     - 4,906
+   * - A
+     - 1.55 Gbit/s
+     - +3%
+     - 10 of 10
+     - 8,556
+     - 9,148
+
+After a +1% step phase lock falls within 7,728 bits (four frames) of the
+step, one frame more for each sync lost after it. The first sync after the
+step comes within a frame, the spans of the slipping loop lie far outside
+PHASE_TOL, and the third of them reports the slip. A +3% step moves the
+syncs out of the window within three frames, and phase lock then falls
+with frequency lock, within 9,148 bits in the runs. Every run relocked. In
+variant S, steps of +0.1%, +0.2% and +0.5% (ten runs each at every rate)
+each slipped the loop, and every slip was reported, within 10,215 bits.

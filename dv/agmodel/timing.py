@@ -7,7 +7,10 @@ SYNC_LENGTH = 72  # one 9T run in eighths
 RUN_LIMIT = 88
 WINDOW = 1024
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
+ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
+SCORE_LOG2_MIN = 7
+SCORE_LOG2_MAX = 8
 NCO_ONE = 1 << 14  # 1.0 ADC sample, lower clamp of the NCO step
 
 # EDGES AFTER THE ONE THAT SAMPLES A WORD FROM cond_word_s3
@@ -29,6 +32,13 @@ def _clampw(value, low, high):
     return low if value < low else high if value > high else value
 
 
+def crossing_score(fraction):
+    """+1 for a crossing within one eighth of the bit boundary, -1 for one
+    three or more eighths away."""
+    error = abs(4 - fraction)
+    return 1 if error <= 1 else -1 if error >= 3 else 0
+
+
 def lock_fields(lock_cfg, lock_time):
     return {
         "run_lo": lock_cfg & 0xFF,
@@ -40,15 +50,20 @@ def lock_fields(lock_cfg, lock_time):
         "lock_count": max(lock_time & 0xF, 1),
         "unlock_count": max((lock_time >> 4) & 0xF, 1),
         "miss_count": max((lock_time >> 8) & 0xF, 1),
+        "score_log2": _clampw((lock_time >> 12) & 0xF, SCORE_LOG2_MIN, SCORE_LOG2_MAX),
+        "score_min": max((lock_time >> 16) & 0xFF, 1),
+        "unlock_blocks": max((lock_time >> 24) & 0xF, 1),
+        "cluster_margin": (lock_time >> 28) & 0xF,
     }
 
 
 class RunTracker:
     """Runs between crossings and 9T-9T candidates for one 9T window."""
 
-    def __init__(self, low, high):
+    def __init__(self, low, high, margin=0):
         self.low = low
         self.high = high
+        self.margin = margin
         self.age = 255
         self.prev9 = 0
         self.prevlen = 0
@@ -73,23 +88,29 @@ class RunTracker:
         length = self.age + positions[0]
         ok = int(self.low <= length <= self.high)
 
-        # Waiting candidate
+        # Waiting candidate. A qualifying run after it is taken as the 8T data
+        # run next to the sync when it is clearly shorter than the first run.
+        kept = 0
         if self.pend:
             if length <= self.high and not ok:
                 accepted = (self.ptotal, self.ppos)
+            elif ok and self.ptotal - self.prevlen - length > self.margin:
+                accepted = (self.ptotal, self.ppos)
+                kept = 1
             self.pend = 0
 
-        # New candidate
-        if self.prev9 and ok:
+        # New candidate, placed at (c0 + 2 c1 + c2) / 4 of its three crossings
+        if self.prev9 and ok and not kept:
             total = self.prevlen + length
+            distance = self.age + 32 - ((length - self.prevlen) >> 2)
             if len(positions) >= 2:
-                accepted = (total, self.age + 32)
+                accepted = (total, distance)
             else:
                 self.pend = 1
                 self.ptotal = total
-                self.ppos = self.age + 32
+                self.ppos = distance
 
-        self.prev9 = int(ok and len(positions) == 1)
+        self.prev9 = int(ok and len(positions) == 1 and not kept)
         self.prevlen = min(length, 255)
         self.age = 32 - positions[-1]
         return accepted
@@ -136,8 +157,9 @@ class TimingLoop:
         self.d_last = 0  # d(4n-1)
 
         # Frequency detector
-        self.wide = RunTracker(f["run_lo"], min(f["run_hi"], RUN_LIMIT))
-        self.narrow = RunTracker(SYNC_LENGTH - f["run_tol"], SYNC_LENGTH + f["run_tol"])
+        margin = f["cluster_margin"]
+        self.wide = RunTracker(f["run_lo"], min(f["run_hi"], RUN_LIMIT), margin)
+        self.narrow = RunTracker(SYNC_LENGTH - f["run_tol"], SYNC_LENGTH + f["run_tol"], margin)
         self.refok = 0
         self.tsync = 0
         self.miss = 0
@@ -146,9 +168,19 @@ class TimingLoop:
         self.altpos = 0
         self.good = 0
         self.bad = 0
+        self.second = 0
+        self.held = 0
+        self.frac = 0
         self.flock = 0
         self.plock = 0
         self.flywheel = 0
+
+        # Phase score
+        self.block_word = 0
+        self.block_sum = 0
+        self.block_defect = 0
+        self.passes = 0
+        self.fails = 0
 
         # Loop filter and event steps
         self.integrator = self.dco_init * 65536
@@ -174,8 +206,9 @@ class TimingLoop:
             for k in range(1, 5)
         ]
 
-    def _sync_timing(self, candidate, flock_before, plock_before):
-        """Sync timing steps 1 to 4. Returns the fine event error or None."""
+    def _sync_timing(self, candidate, flock_before, plock_now):
+        """Sync timing steps 1 to 3, with plock after the score block of the
+        word. Returns the fine event error or None."""
         f = self.fields
         t = self.tsync + 32 - self.adj
         self.adj = 0
@@ -187,36 +220,39 @@ class TimingLoop:
         if not self.refok:
             if candidate is not None:
                 self.refok = 1
+                self.second = 0
                 self.tsync = candidate[1] - FRAME
             return None
 
-        # Spacing check
+        # Spacing check, over two frames once the first window has passed
+        window = WINDOW << self.second
         confirmed = False
         if candidate is not None:
             total, pos = candidate
             span = t - pos
-            dev = total - 144 - (span >> 7)
-            confirmed = abs(span) <= WINDOW and abs(dev) <= f["total_tol"]
+            dev = total - 144 - (span >> (7 + self.second))
+            confirmed = abs(span) <= window and abs(dev) <= f["total_tol"]
 
         passed = False
         if confirmed:
-            if not plock_before and abs(span) > 4 * f["fine_dead"]:
-                event = span
-                self.adj = (span >> 5) + (span >> 7)
-            self.tsync = pos - FRAME
-            self.flock = 1
             self.miss = 0
-            if abs(span) <= f["phase_tol"]:
-                self.good = min(self.good + 1, 15)
-                self.bad = 0
+            if not plock_now:
+                error = span >> self.second
+                if abs(error) > 4 * f["fine_dead"]:
+                    event = error
+                    self.adj = (error >> 5) + (error >> 7)
+                self.tsync = pos - FRAME
+                self.flock = 1
+                self.second = 0
+            elif not self.held:
+                self.tsync = pos - FRAME
+                self.frac = 0
+                if abs(span) <= 4 * f["fine_dead"]:
+                    self.held = 1
+                    self.good = 1
             else:
-                self.bad = min(self.bad + 1, 15)
-                self.good = 0
-            if self.good >= f["lock_count"]:
-                self.plock = 1
-            if self.bad >= f["unlock_count"]:
-                self.plock = 0
-        elif t > WINDOW:
+                self._phase_sync(t, pos, span)
+        elif t > window:
             passed = True
             if flock_before:
                 self.tsync = t - FRAME
@@ -224,6 +260,10 @@ class TimingLoop:
                 self.flywheel = 1
             elif self.altok:
                 self.tsync = self.altpos - FRAME
+                self.second = 0
+            elif not self.second:
+                self.tsync = t - FRAME
+                self.second = 1
             else:
                 self.refok = 0
             self.altok = 0
@@ -235,16 +275,74 @@ class TimingLoop:
             self.altok = 1
             self.altpos = candidate[1]
 
-        # Loss of lock
+        # Loss of frequency lock
         if self.flock and self.miss >= f["miss_count"]:
             self.flock = 0
             self.miss = 0
             self.refok = 0
-        if not self.flock:
+        return event
+
+    def _phase_sync(self, t, pos, span):
+        """A confirmed sync in phase lock once the reference is held."""
+        f = self.fields
+        tol = f["phase_tol"]
+        clipped = _clampw(span, -tol, tol)
+        moved = self.frac + clipped
+        self.tsync = t - FRAME - (moved >> 3)
+        self.frac = moved & 7
+        if abs(span) <= tol:
+            self.good = min(self.good + 1, 15)
+            self.bad = max(self.bad - 1, 0)
+            return
+        self.bad = min(self.bad + 1, 15)
+        if self.bad >= f["unlock_count"]:
+            # Slip: the reference moves to this sync and the loop keeps its frequency
             self.plock = 0
+            self.tsync = pos - FRAME
+
+    def _phase_score(self, score, defect, flock_before):
+        """Score block of the word, before the sync timing."""
+        f = self.fields
+        self.block_sum += score
+        self.block_defect |= defect
+        if self.block_word < (1 << f["score_log2"]) - 1:
+            self.block_word += 1
+            return
+        if not self.block_defect:
+            if self.block_sum >= f["score_min"]:
+                self.passes = min(self.passes + 1, 15)
+            else:
+                self.passes = 0
+            if self.block_sum < 0:
+                self.fails = min(self.fails + 1, 15)
+            else:
+                self.fails = 0
+            if self.fails >= f["unlock_blocks"]:
+                self.plock = 0
+            elif flock_before and self.passes >= f["lock_count"]:
+                self.plock = 1
+        self._restart_block()
+
+    def _restart_block(self):
+        self.block_word = 0
+        self.block_sum = 0
+        self.block_defect = 0
+
+    def _lock_flags(self, plock_block, event):
+        if self.flock == 0:
+            self.plock = 0
+        if event is not None or (plock_block and not self.plock):
+            self._restart_block()
+            self.passes = 0
+            self.fails = 0
+        if not self.plock:
+            self.held = 0
+            self.frac = 0
+            self.good = 0
+            self.bad = 0
         if not self.refok:
             self.altok = 0
-        return event
+            self.second = 0
 
     def step(self, x, defect=0, marker=0, mask=0):
         """One valid word. x holds the four conditioned samples."""
@@ -259,6 +357,7 @@ class TimingLoop:
         # Crossings and phase error
         positions = []
         errors = []
+        score = 0
         for j in range(C.NLANE):
             a = d[j]
             b = d[j + 1]
@@ -266,23 +365,28 @@ class TimingLoop:
                 fraction = crossing_fraction(a, b)
                 positions.append(8 * (j - 1) + fraction)
                 errors.append(4 - fraction)
+                score += crossing_score(fraction)
         phase_error = 0 if defect else sum(errors)
+        if defect:
+            score = 0
 
         # Run trackers and sync timing
         flock_before = self.flock
-        plock_before = self.plock
         good_before = self.good
         wide = self.wide.step(defect, positions)
         narrow = self.narrow.step(defect, positions)
         candidate = narrow if flock_before else wide
-        event = self._sync_timing(candidate, flock_before, plock_before)
+        self._phase_score(score, defect, flock_before)
+        plock_block = self.plock
+        event = self._sync_timing(candidate, flock_before, plock_block)
+        self._lock_flags(plock_block, event)
 
         # Event steps, oldest first. They advance on a defect word too, so
         # a correction due there is lost rather than held for the next word.
         due = self._event_steps(event)
 
-        # Loop step with the gear chosen by plock and good before this word
-        if not plock_before:
+        # Loop step with the gear chosen by good before this word
+        if good_before < ACQUIRED_GOOD:
             kp = (self.gain >> C.LG_KP_ACQ) & 0xF
             ki = (self.gain >> C.LG_KI_ACQ) & 0xF
         else:
@@ -292,6 +396,12 @@ class TimingLoop:
                 kp = max(kp - 1, 0)
                 ki = max(ki - 1, 0)
         result = self._loop_step(phase_error, defect, due, kp, ki)
+
+        # A lost frequency lock restarts the frequency from its start value,
+        # because a false confirmation can leave it outside the sync window.
+        if flock_before and not self.flock:
+            self.integrator = self._start_value() * 65536
+            self.q0 = self.q1 = self.q2 = 0
         result.update(
             {
                 "freq_lock": self.flock,
@@ -304,6 +414,9 @@ class TimingLoop:
             }
         )
         return result
+
+    def _start_value(self):
+        return self.dco_init
 
     def _event_steps(self, event):
         due = self.q2
@@ -388,6 +501,9 @@ class NcoLoop(TimingLoop):
         self.dco = self.nco_init
         self.nco_step = self.nco_init
         self.nco_corr = 0
+
+    def _start_value(self):
+        return self.nco_init
 
     def _event_steps(self, event):
         # A relative frequency change r is a relative step change of -r

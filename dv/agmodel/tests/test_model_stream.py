@@ -184,8 +184,8 @@ def test_register_reset_values():
     assert registers["LEVEL0"] == 0xC0 and registers["LEVEL15"] == 64
     assert registers["LOOP_GAIN"] == 0xCA8743
     assert registers["ADAPT"] == 0x362
-    assert registers["LOCK_CFG"] == 0x6F875440
-    assert registers["LOCK_TIME"] == 0x00000331
+    assert registers["LOCK_CFG"] == 0x64875440
+    assert registers["LOCK_TIME"] == 0x22207331
     assert StreamModel({"variant": 1}).registers()["HWCFG"] & 1 == 1
 
 

@@ -517,6 +517,7 @@ def test_bridge_counts_variant_a_errors(tmp_path):
 
 # CLOSED LOOP, 20 dB from 4%
 TOP_RATE = 1_550_000_000
+ENABLE_EDGE_A = 42  # the testbench raises CTRL.ENABLE 34 to 58 edges after channel edge 0
 
 
 def start_point(rate, ppm):
@@ -533,53 +534,60 @@ def start_point(rate, ppm):
     return ppm, nominal_step(rate)
 
 
-def lock_run_a(rate, ppm, seed, bits=16000, registers=None, twin=False, tail=4000):
-    """Phase lock time in channel bits from word 0 (None when the flag is
-    not set at the end) and the RMS timing error of the last tail samples."""
+def lock_run_a(rate, ppm, seed, bits=16000, registers=None, twin=False, tail=4000,
+               enable_edge=ENABLE_EDGE_A):
+    """One lock scenario of the variant A testbench: the channel starts with
+    a sync at channel edge 0. Returns the phase lock time in channel bits
+    from channel edge 0 (None when the flag is not set at the end), taken at
+    the point after which it stays set, and the RMS timing error of the last
+    tail samples."""
     from agmodel.ber import ExactRunnerA, TwinRunnerA, reset_coefficients
 
-    rng = np.random.default_rng(seed + 2000)
-    start_bit = int(rng.integers(0, 1932))
-    frames = (int(bits * 1.05) + start_bit) // 1932 + 3
+    frames = int(bits * 1.05) // 1932 + 3
     channel_ppm, nco_init = start_point(rate, ppm)
     period = ch.bit_period_fs(rate, channel_ppm)
-    channel = ch.Channel(
-        frames=frames, seed=seed, rate=rate, ppm=channel_ppm, start_fs=start_bit * period
-    )
+    channel = ch.Channel(frames=frames, seed=seed, rate=rate, ppm=channel_ppm)
     values = {"NCO_INIT": nco_init}
     values.update(registers or {})
     real, integers = reset_coefficients()
     runner = TwinRunnerA(real, values) if twin else ExactRunnerA(integers, values)
     front = fe.FixedFrontEnd(channel)
-    front.capture(2)
+    front.capture(enable_edge + 1)
     runner.start()
-    positions = []
     lock = []
     while len(lock) < bits // 4:
         runner(front.capture(256))
         lock = runner.lock_trace()
     words = bits // 4
     positions = runner.sample_positions()[: 4 * words]
-    time_fs = (np.asarray(positions, dtype=float) / ONE) * 625000 + channel.start_fs
+    time_fs = (4 * (enable_edge - 1) + np.asarray(positions, dtype=float) / ONE) * 625000
     position_bits = time_fs / period
     lock = np.asarray(lock[:words])
     result = {}
     if lock[-1]:
         cleared = np.flatnonzero(lock == 0)
         first = 0 if cleared.size == 0 else int(cleared[-1]) + 1
-        result["phase_lock"] = float(position_bits[4 * first] - position_bits[0])
+        result["phase_lock"] = float(position_bits[4 * first])
     else:
         result["phase_lock"] = None
-    error = timing_error(positions[-tail:], 1, period, channel.start_fs)
+    error = timing_error(positions[-tail:], enable_edge, period, channel.start_fs)
     result["rms"] = float(np.sqrt(np.mean(error * error)))
     return result
 
 
+# The first five channel seeds of each variant A lock test (seeds 46, 47
+# and 48), and the scenario that locks late in the study of the timing notes
+TARGET_CASES_A = [
+    (rate, 100 * seed + i, ppm)
+    for rate, seed in ((800_000_000, 46), (1_200_000_000, 47), (1_550_000_000, 48))
+    for i in range(5)
+    for ppm in (40000, -40000)
+] + [(1_200_000_000, 4705, -40000)]
+
+
 @pytest.mark.target
-@pytest.mark.parametrize("ppm", [40000, -40000])
-@pytest.mark.parametrize("rate", [800_000_000, 1_200_000_000, 1_550_000_000])
-@pytest.mark.parametrize("seed", range(1, 6))
-def test_target_variant_a_lock_and_timing(rate, ppm, seed):
+@pytest.mark.parametrize("rate, seed, ppm", TARGET_CASES_A)
+def test_target_variant_a_lock_and_timing(rate, seed, ppm):
     result = lock_run_a(rate, ppm, seed, bits=32000, tail=16000)
     assert result["phase_lock"] is not None and result["phase_lock"] <= 8000
     assert result["rms"] <= 0.03
