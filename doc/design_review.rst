@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported the faults they
 could show. A second reading of the plan against the requirements added
-the cases R13 to R17. Each row gives the failing case, its severity, the
+the cases R13 to R17. The redesign of the timing acquisition and lock
+detector got the same review, from the requirements and the plan of the
+change alone, which gave R18 to R26. Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
 of them pass.
@@ -149,3 +151,83 @@ of them pass.
      - Each run starts from the last committed set, kept in a committed
        copy apart from the shadow bank and the live values.
      - ``test-commit``
+   * - R18
+     - A slip clears phase lock, the next score block passes before any
+       sync has been placed again, and the stale reference reports the same
+       bit again two syncs later. With 128-word blocks this repeats every
+       3,864 bits, one LOCK_LOSS each time.
+     - high
+     - The sync that reports a slip places the reference, and the first
+       confirmed sync in phase lock places it again, so a slipped bit is
+       reported once.
+     - ``test-slip``, ``test-va_slip``, model tests of the sync timing
+   * - R19
+     - A slip of one bit gives a span of 8 eighths against a spacing noise
+       near 3 eighths, so with the reference snapped to every sync a
+       PHASE_TOL below 8 either misses slips or reports false ones (for
+       example 2.3 false unlocks per million bits at PHASE_TOL 5).
+     - high
+     - In phase lock the reference moves by an eighth of the clipped span,
+       a candidate is placed at the weighted mean of its three crossings,
+       and ``bad`` counts up and down. PHASE_TOL resets to 4.
+     - ``test-slip``, ``test-va_slip``, the slip table of the timing notes
+   * - R20
+     - At a 4% offset the reference cannot flywheel over a missed sync
+       (two frames move it 1,236 eighths, outside the 1,024 window), and the
+       score block after the fine event can start up to a block late, so one
+       lost confirmation pushes phase lock past 8,000 bits.
+     - high
+     - The score block restarts at the fine event. Before frequency lock a
+       reference whose window passes waits for a second window two frames
+       on, and the fine event takes half that span.
+     - ``test-lock_lost_sync``, ``test-va_lock_lost_sync``,
+       ``test-model-targets``
+   * - R21
+     - With 64-word blocks a random-phase block passes with 4.3%
+       probability and a locked one fails with 3.1%, which gives false
+       locks on a rotating phase and several false unlocks per million bits.
+     - medium
+     - Blocks of 128 or 256 words only (SCORE_LOG2 is clamped to 7 and 8),
+       UNLOCK_BLOCKS resets to 2.
+     - model tests of the phase score
+   * - R22
+     - The mean score per crossing falls from 0.34 to near 0 with a
+       residual edge offset of 2 eighths or a lower SNR, so a block below
+       SCORE_MIN would drop a true lock under extreme asymmetry.
+     - medium
+     - Sustained phase error clears phase lock only on blocks below zero,
+       a threshold of its own.
+     - ``test-asym``, the extreme-asymmetry runs of the timing notes
+   * - R23
+     - A 2,000-bit blank holds two or three blocks that score 0 and would
+       clear phase lock while every loop is frozen.
+     - low
+     - A block that holds a defect word neither sets nor clears phase
+       lock.
+     - ``test-blank``, ``test-va_blank``
+   * - R24
+     - A slip report, a block end and a fine event can fall on one word,
+       and the plan gave no order, so a slip report could be lost.
+     - low
+     - Fixed order within a word: run trackers, phase score, sync timing.
+       A clear by the sync timing wins, and a fine event or a clear
+       restarts the block.
+     - model tests of a slip and a passing block in one word, and of a
+       fine event restarting the block
+   * - R25
+     - In an (8T, 9T, 9T, 8T) cluster the first run of the cluster was
+       compared with the fourth, which picks (9T, 8T) and shifts the
+       reference by 72 eighths. Zero values of the new fields were not
+       defined.
+     - low
+     - The comparison uses the first run of the waiting pair. Zero counts
+       act as one, and the field ranges are stated.
+     - model tests of the cluster rule, the block length clamp and zero
+       counts
+   * - R26
+     - A variant A slip test at 1.55 Gbit/s with a +4% step needs a
+       spacing below the 1.0 clamp, so the loop could never relock.
+     - low
+     - Steps of the slip tests stay at or below 1.597 Gbit/s (+1% and -1%
+       at 1.55 Gbit/s).
+     - ``test-va_slip``
