@@ -188,6 +188,18 @@ channel)::
      - 1201923
      - 1302083
 
+Frequency step
+~~~~~~~~~~~~~~
+
+A channel can change its frequency once, at a bit boundary, to make a
+locked loop slip. Two channel fields set it: ``step_bit``, the first bit
+at the new frequency, and ``step_ppm``, the step added to the offset from
+that bit on. Bits before ``step_bit`` last T1 = T_fs at the configured
+offset and bits from it on last T2 = T_fs at the offset plus ``step_ppm``,
+both by the rule above. Bit ``step_bit`` starts at t_step = step_bit * T1 -
+start_fs from edge 0. With ``step_ppm`` = 0 the channel is the same, bit
+for bit, whatever ``step_bit`` holds.
+
 DCO and ADC
 -----------
 
@@ -217,6 +229,18 @@ start_fs femtoseconds before edge 0 (0 <= start_fs, 0 by default)::
    b = v[g+1] + 2**24
    w = (2 * (a * (T_fs - r) + b * r) + T_fs) div (2 * T_fs) - 2**24
    code_j = clamp((w + noise[j] + 512) >>> 10, -64, 63)
+
+On a channel with a frequency step, T_fs is T1 for t_j < t_step. From
+t_step on the position counts from the start of bit ``step_bit`` in the
+new period, so it is continuous at the step::
+
+   u = (t_j - t_step) * G
+   g = step_bit * G + u div T2
+   r = u mod T2
+
+and w uses T2 in place of T_fs. The floating-point twin takes the same
+position as a real number, (t + start_fs) * G / T1 before the step and
+step_bit * G + (t - t_step) * G / T2 after it.
 
 Every division here has non-negative operands, so truncating and flooring
 division agree. The shift is arithmetic (floor), which rounds half a LSB
@@ -272,7 +296,8 @@ DCO and ADC stay plain SystemVerilog.
      - One ``key value`` pair per line, decimal integers: ``bit_period_fs``,
        ``grid`` (32), ``start_fs``, ``bits``, ``frame_bits`` (1932),
        ``wave_points``, ``noise_points``, ``fine_per_lsb`` (1024),
-       ``seed``.
+       ``seed``, ``step_bit`` and ``step_period_fs`` (T2, equal to
+       ``bit_period_fs`` without a step).
    * - ``NAME.wave``
      - ``wave_points`` lines, entry v[n] as a signed decimal integer.
    * - ``NAME.noise``

@@ -11,7 +11,7 @@ from .channel import FRAME_BITS, SYNC_RUN, Channel, ChannelConfig
 from .cond import pack_adc
 from .frontend import DCO_RESET, FixedFrontEnd, SyncFrontEnd, dco_period_fs, run_closed_loop
 from .interp import ONE
-from .interp_loop import positions_to_time_fs, timing_error
+from .interp_loop import position_bits, timing_error
 
 PREAMBLE_FRAMES = 32
 TAIL_FRAMES = 2
@@ -193,8 +193,7 @@ def run_model_a(kind, channel, registers=None, from_reset=False):
 
 def sample_bits_a(runner, channel):
     """Channel position in bits of every channel sample of a variant A run."""
-    positions = runner.sample_positions()
-    return (positions_to_time_fs(positions, ENABLE_EDGE) + channel.start_fs) / channel.bit_period_fs
+    return position_bits(runner.sample_positions(), ENABLE_EDGE, channel)
 
 
 def reset_coefficients():
@@ -224,11 +223,12 @@ def run_model(kind, channel, registers=None, genie=False, from_reset=False):
         raise ValueError("model is twin or exact")
     frontend = SyncFrontEnd(channel, real=runner.real)
     runner.start()
-    stop_fs = channel.duration_fs - STOP_MARGIN_BITS * channel.bit_period_fs
+    stop_fs = channel.bit_start_fs(channel.nbits - STOP_MARGIN_BITS)
     words = stop_fs // (4 * 400000)
     controller = runner
     if genie:
-        if channel.bit_period_fs != dco_period_fs(DCO_RESET):
+        periods = {channel.bit_period_fs, channel.step_period_fs}
+        if periods != {dco_period_fs(DCO_RESET)}:
             raise ValueError("genie timing needs the channel at the reset DCO period")
 
         def controller(samples):
@@ -351,7 +351,7 @@ def measure(
 
     if variant == C.VARIANT_A:
         nco = runner.sample_positions()
-        timing = timing_error(nco, ENABLE_EDGE, channel.bit_period_fs, channel.start_fs)
+        timing = timing_error(nco, ENABLE_EDGE, channel=channel)
     else:
         timing = frontend.timing_error().reshape(-1)
     settled = timing[sample:]

@@ -56,6 +56,8 @@ class ChannelConfig:
     rate: int = RATE_1G6
     ppm: int = 0
     start_fs: int = 0
+    step_bit: int = 0  # first bit at the stepped frequency
+    step_ppm: int = 0  # frequency step, added to ppm from step_bit on
     defects: list = field(default_factory=list)  # (first bit, bits, factor)
     noise: bool = True
 
@@ -260,6 +262,11 @@ class Channel:
         self.start_fs = int(config.start_fs)
         if self.start_fs < 0:
             raise ValueError("start_fs must not be negative")
+        self.step_bit = int(config.step_bit)
+        if self.step_bit < 0:
+            raise ValueError("step_bit must not be negative")
+        self.step_period_fs = bit_period_fs(config.rate, config.ppm + config.step_ppm)
+        self.step_fs = self.step_bit * self.bit_period_fs - self.start_fs
 
         z = analog(self.bits, config.mark_asymmetry, config.amplitude_asymmetry, config.defects)
         offset = config.offset_lsb * FINE_PER_LSB
@@ -274,7 +281,27 @@ class Channel:
 
     @property
     def duration_fs(self):
-        return self.nbits * self.bit_period_fs - self.start_fs
+        return self.bit_start_fs(self.nbits)
+
+    def bit_start_fs(self, index):
+        """Instant at which bit index starts, in femtoseconds from edge 0."""
+        index = np.asarray(index, dtype=np.int64)
+        before = index * self.bit_period_fs - self.start_fs
+        after = self.step_fs + (index - self.step_bit) * self.step_period_fs
+        result = np.where(index < self.step_bit, before, after)
+        return int(result) if result.ndim == 0 else result
+
+    def bit_position(self, time_fs, points=1):
+        """Channel position of real-valued instants, in bits or in 1/points of a bit.
+
+        Bit b spans positions b to b + 1, so its centre lies at b + 0.5.
+        """
+        time_fs = np.asarray(time_fs, dtype=float)
+        before = (time_fs + self.start_fs) * points / self.bit_period_fs
+        if self.step_period_fs == self.bit_period_fs:
+            return before
+        after = self.step_bit * points + (time_fs - self.step_fs) * points / self.step_period_fs
+        return np.where(time_fs < self.step_fs, before, after)
 
     def noise_points(self):
         """Noise values needed by a DCO at its top code over the whole stream."""
@@ -302,16 +329,23 @@ class Channel:
 
     # SAMPLING
     def position_fs(self, time_fs):
-        """Channel position of instants, as (grid index, remainder of bit_period_fs)."""
-        scaled = (np.asarray(time_fs, dtype=np.int64) + self.start_fs) * GRID
-        return scaled // self.bit_period_fs, scaled % self.bit_period_fs
+        """Channel position of instants, as (grid index, remainder, period).
+
+        The remainder is a fraction of the period of the bit that holds the
+        instant.
+        """
+        time_fs = np.asarray(time_fs, dtype=np.int64)
+        before = time_fs < self.step_fs
+        scaled = np.where(before, (time_fs + self.start_fs) * GRID, (time_fs - self.step_fs) * GRID)
+        period = np.where(before, self.bit_period_fs, self.step_period_fs).astype(np.int64)
+        grid = np.where(before, 0, self.step_bit * GRID) + scaled // period
+        return grid, scaled % period, period
 
     def waveform_at(self, time_fs):
         """Noiseless ADC input in fine units at integer femtosecond instants."""
-        grid, remainder = self.position_fs(time_fs)
+        grid, remainder, period = self.position_fs(time_fs)
         if grid.size and (grid.min() < 0 or grid.max() + 1 >= self.table.size):
             raise IndexError("sample instant outside the waveform table")
-        period = self.bit_period_fs
         low = self.table[grid] + INTERP_OFFSET
         high = self.table[grid + 1] + INTERP_OFFSET
         total = 2 * (low * (period - remainder) + high * remainder) + period
@@ -319,7 +353,7 @@ class Channel:
 
     def waveform_real(self, time_fs):
         """Noiseless ADC input in fine units at real-valued instants (floating-point twin)."""
-        position = (np.asarray(time_fs, dtype=float) + self.start_fs) * GRID / self.bit_period_fs
+        position = self.bit_position(time_fs, GRID)
         grid = np.floor(position).astype(np.int64)
         if grid.size and (grid.min() < 0 or grid.max() + 1 >= self.table.size):
             raise IndexError("sample instant outside the waveform table")
@@ -345,6 +379,8 @@ class Channel:
             "noise_points": int(noise.size),
             "fine_per_lsb": FINE_PER_LSB,
             "seed": int(self.config.seed),
+            "step_bit": self.step_bit,
+            "step_period_fs": self.step_period_fs,
         }
         with open(base + ".cfg", "w") as handle:
             for key, value in settings.items():
@@ -393,6 +429,8 @@ def main(argv=None):
     parser.add_argument("--rate", type=int, default=RATE_1G6, help="bit/s")
     parser.add_argument("--ppm", type=int, default=0)
     parser.add_argument("--start-fs", type=int, default=0)
+    parser.add_argument("--step-bit", type=int, default=0)
+    parser.add_argument("--step-ppm", type=int, default=0, help="frequency step from --step-bit on")
     parser.add_argument("--defect", type=_defect_argument, action="append", default=[])
     parser.add_argument(
         "--check-words", type=int, default=0, help="adc_data words at a fixed DCO, for a self-check"
@@ -408,6 +446,8 @@ def main(argv=None):
         rate=args.rate,
         ppm=args.ppm,
         start_fs=args.start_fs,
+        step_bit=args.step_bit,
+        step_ppm=args.step_ppm,
         defects=args.defect,
     )
     print(Channel(config).write_files(args.out, args.name, args.check_words))

@@ -159,8 +159,7 @@ class SyncFrontEnd:
 
     def sample_positions(self):
         """Channel position of every sample in bits, 0.5 at the centre of bit 0."""
-        times = self.sample_times().astype(float)
-        return (times + self.channel.start_fs) / self.channel.bit_period_fs
+        return self.channel.bit_position(self.sample_times().astype(float))
 
     def timing_error(self):
         """Offset of every sample from the nearest bit centre, in bits."""
@@ -203,7 +202,7 @@ class FixedFrontEnd:
 
     def edges_left(self, margin_bits=0):
         """Further edges whose captured words end margin_bits before the channel does."""
-        stop_fs = self.channel.duration_fs - margin_bits * self.channel.bit_period_fs
+        stop_fs = self.channel.bit_start_fs(self.channel.nbits - margin_bits)
         return max(stop_fs // (LANES * ADC_PERIOD_FS) + ADC_LATENCY - 1 - self.edge, 0)
 
 

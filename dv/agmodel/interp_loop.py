@@ -128,16 +128,30 @@ def positions_to_time_fs(positions, enable_edge, adc_period_fs=625000):
     return (4 * (enable_edge - 1) + positions / ONE) * adc_period_fs
 
 
-def timing_error(positions, enable_edge, period_fs, start_fs=0):
-    """Offset of each channel sample from the nearest bit centre, in bits."""
-    x = (positions_to_time_fs(positions, enable_edge) + start_fs) / period_fs - 0.5
+def position_bits(positions, enable_edge, channel):
+    """Channel position in bits of channel samples, 0.5 at the centre of bit 0."""
+    return channel.bit_position(positions_to_time_fs(positions, enable_edge))
+
+
+def timing_error(positions, enable_edge, period_fs=None, start_fs=0, channel=None):
+    """Offset of each channel sample from the nearest bit centre, in bits.
+
+    With a channel its own bit instants are used, frequency step included,
+    and period_fs and start_fs are ignored.
+    """
+    if channel is None:
+        x = (positions_to_time_fs(positions, enable_edge) + start_fs) / period_fs - 0.5
+    else:
+        x = position_bits(positions, enable_edge, channel) - 0.5
     return x - np.rint(x)
 
 
-def rms_timing_error(positions, first_word, stop_word, enable_edge, period_fs, start_fs=0):
+def rms_timing_error(
+    positions, first_word, stop_word, enable_edge, period_fs=None, start_fs=0, channel=None
+):
     """RMS timing error of the samples of channel words first_word to stop_word - 1."""
     chosen = np.asarray(positions)[C.NLANE * first_word : C.NLANE * stop_word]
     if chosen.size == 0:
         raise ValueError("no channel sample in words %d to %d" % (first_word, stop_word - 1))
-    error = timing_error(chosen, enable_edge, period_fs, start_fs)
+    error = timing_error(chosen, enable_edge, period_fs, start_fs, channel)
     return float(np.sqrt(np.mean(error * error)))

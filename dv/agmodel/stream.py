@@ -138,11 +138,12 @@ output_cycles(tready)
     tready calls it for the pushed edges, so a run passes tready either on
     every push_cycles() call or to output_cycles() alone.
 sample_positions(), rms_timing_error(first_word, stop_word, enable_edge,
-period_fs, start_fs=0)
+period_fs=None, start_fs=0, channel=None)
     Q.14 position of every channel sample of the run from ADC sample 0 of
     the run, and the RMS timing error of the samples of words first_word
     to stop_word - 1 for a run that raised adc_en at front-end edge
-    enable_edge.
+    enable_edge. Given a channel, its own bit instants are used, with its
+    frequency step.
 
 In variant A the register-visible state after a call is that after the
 last pushed edge. An event of the channel word that ag_cond captured at
@@ -598,9 +599,11 @@ class StreamModel:
         """Q.14 position of every channel sample of the run (variant A)."""
         return np.asarray(self.interp.positions, dtype=np.int64)
 
-    def rms_timing_error(self, first_word, stop_word, enable_edge, period_fs, start_fs=0):
+    def rms_timing_error(
+        self, first_word, stop_word, enable_edge, period_fs=None, start_fs=0, channel=None
+    ):
         return rms_timing_error(
-            self.interp.positions, first_word, stop_word, enable_edge, period_fs, start_fs
+            self.interp.positions, first_word, stop_word, enable_edge, period_fs, start_fs, channel
         )
 
     def push_words_lists(self, words):

@@ -38,9 +38,11 @@ def _module(name):
 
 def chan_write(args, base):
     """seed, rate (Mbit/s), ppm, frames, SNR (mdB), mark and amplitude
-    asymmetry (ppm), blank start and length (bits). Writes the channel files
-    at base and returns the channel handle."""
+    asymmetry (ppm), blank start and length (bits), then optionally the
+    first bit and the size (ppm) of a frequency step. Writes the channel
+    files at base and returns the channel handle."""
     seed, rate_mbps, ppm, frames, snr_mdb, mark_ppm, amp_ppm, blank_start, blank_length = args[:9]
+    step_bit, step_ppm = (list(args[9:11]) + [0, 0])[:2]
     channel = _module("channel")
     defects = []
     if blank_length > 0:
@@ -53,6 +55,8 @@ def chan_write(args, base):
         amplitude_asymmetry=amp_ppm / 1e6,
         rate=rate_mbps * 1_000_000,
         ppm=ppm,
+        step_bit=step_bit,
+        step_ppm=step_ppm,
         defects=defects,
     )
     chan = channel.Channel(config)
@@ -329,7 +333,7 @@ def level_means(args, text=""):
     runner = ber.TwinRunner(coefficients, {"ADAPT": adapt})
     frontend = frontend_module.SyncFrontEnd(channel, real=True)
     runner.start()
-    stop_fs = channel.duration_fs - ber.STOP_MARGIN_BITS * channel.bit_period_fs
+    stop_fs = channel.bit_start_fs(channel.nbits - ber.STOP_MARGIN_BITS)
     frontend_module.run_closed_loop(
         frontend,
         runner,

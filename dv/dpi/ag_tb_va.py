@@ -44,10 +44,7 @@ def ber_count_a(args, text="reset"):
     counted = range(preamble, preamble + frames)
     first_bit = counted[0] * ag_tb_bridge._module("channel").FRAME_BITS
 
-    positions = predictor.model.sample_positions()
-    bits = (
-        interp_loop.positions_to_time_fs(positions, enable_edge) + channel.start_fs
-    ) / channel.bit_period_fs
+    bits = interp_loop.position_bits(predictor.model.sample_positions(), enable_edge, channel)
     sample = int(np.searchsorted(bits, first_bit))
     report = ber.count_errors(
         0, detected, channel.bits, counted, sample + mmse.TARGET_DELAY - first_bit

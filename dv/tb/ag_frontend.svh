@@ -9,6 +9,8 @@ class ag_channel_cfg;
   rand int unsigned blank_start;  // first blank bit
   rand int unsigned blank_length;  // 0 for no blank burst
   int unsigned      nbits;
+  int unsigned      step_bit;  // first bit at the stepped frequency
+  int               step_ppm;  // frequency step from step_bit on, 0 for none
 
   constraint rate_c {rate_mbps inside {800, 1200, 1600};}
   constraint ppm_c {ppm inside {[-40000 : 40000]};}
@@ -33,18 +35,30 @@ class ag_channel_cfg;
     blank_start = 0;
     blank_length = 0;
     nbits = 20000;
+    step_bit = 0;
+    step_ppm = 0;
   endfunction
 
   // bit period of the channel notes, in femtoseconds
   function longint bit_fs();
+    return period_fs(ppm);
+  endfunction
+
+  // bit period from step_bit on
+  function longint step_fs();
+    return period_fs(ppm + step_ppm);
+  endfunction
+
+  local function longint period_fs(int offset_ppm);
     longint product;
     // rate in Mbit/s, so the numerator of the notes shrinks by 10^6 and fits
-    product = longint'(rate_mbps) * (1_000_000 + ppm);
+    product = longint'(rate_mbps) * (1_000_000 + offset_ppm);
     return (64'd2_000_000_000_000_000 + product) / (2 * product);
   endfunction
 
   function string describe();
-    return $sformatf(
+    string text;
+    text = $sformatf(
         "seed %0d rate %0d Mbit/s %0d ppm snr %0d mdB asym %0d/%0d ppm blank %0d+%0d",
         seed,
         rate_mbps,
@@ -55,6 +69,8 @@ class ag_channel_cfg;
         blank_start,
         blank_length
     );
+    if (step_ppm != 0) text = {text, $sformatf(" step %0d ppm at bit %0d", step_ppm, step_bit)};
+    return text;
   endfunction
 endclass
 
@@ -72,6 +88,10 @@ class ag_channel;
   longint        grid;
   longint        start_fs;
   longint        nbits;
+  longint        step_bit;
+  longint        step_period_fs;
+  longint        step_start_fs;  // start of bit step_bit, from edge 0
+  bit            stepped;
   int            wave                                                                 [];
   int            noise                                                                [];
   byte           nrz                                                                  [];
@@ -93,7 +113,9 @@ class ag_channel;
         cfg.mark_asym_ppm,
         cfg.amp_asym_ppm,
         cfg.blank_start,
-        cfg.blank_length
+        cfg.blank_length,
+        cfg.step_bit,
+        cfg.step_ppm
     };
     result = ag_py::call("chan_write", args, call_ok, base);
     if (call_ok && result.size() > 0) handle = result[0];
@@ -127,9 +149,23 @@ class ag_channel;
     grid = settings["grid"];
     start_fs = settings["start_fs"];
     nbits = settings["bits"];
+    step_bit = settings.exists("step_bit") ? settings["step_bit"] : 0;
+    step_period_fs = settings.exists("step_period_fs") ? settings["step_period_fs"] : bit_fs;
+    step_start_fs = step_bit * bit_fs - start_fs;
+    stepped = (step_period_fs != bit_fs);
     if (bit_fs != cfg.bit_fs())
       $display(
           "ERROR %0t: ", $time, "channel period %0d fs, expected %0d fs", bit_fs, cfg.bit_fs()
+      );
+    if (step_period_fs != cfg.step_fs() || (cfg.step_ppm != 0 && step_bit != cfg.step_bit))
+      $display(
+          "ERROR %0t: ",
+          $time,
+          "channel step of %0d fs at bit %0d, expected %0d fs at bit %0d",
+          step_period_fs,
+          step_bit,
+          cfg.step_fs(),
+          cfg.step_bit
       );
     if (!read_values({base, ".wave"}, settings["wave_points"], wave)) return 1'b0;
     if (!read_values({base, ".noise"}, settings["noise_points"], noise)) return 1'b0;
@@ -179,17 +215,27 @@ class ag_channel;
   endfunction
 
   // ADC SAMPLE j at time_fs from edge 0 of the channel
+  // From the step on, positions count from the start of bit step_bit in
+  // the new period, so the grid stays continuous across it.
   function int sample (longint time_fs, longint index);
     longint scaled;
     longint grid_index;
     longint remainder;
+    longint period;
     longint low;
     longint high;
     longint value;
     longint code;
-    scaled = (time_fs + start_fs) * grid;
-    grid_index = scaled / bit_fs;
-    remainder = scaled % bit_fs;
+    if (time_fs < step_start_fs) begin
+      scaled = (time_fs + start_fs) * grid;
+      period = bit_fs;
+      grid_index = scaled / period;
+    end else begin
+      scaled = (time_fs - step_start_fs) * grid;
+      period = step_period_fs;
+      grid_index = step_bit * grid + scaled / period;
+    end
+    remainder = scaled % period;
     if (time_fs < 0 || grid_index + 1 >= wave.size() || index >= noise.size()) begin
       range_errors++;
       if (range_errors <= 3)
@@ -205,7 +251,7 @@ class ag_channel;
     end
     low = longint'(wave[grid_index]) + InterpOffset;
     high = longint'(wave[grid_index+1]) + InterpOffset;
-    value = (2 * (low * (bit_fs - remainder) + high * remainder) + bit_fs) / (2 * bit_fs) -
+    value = (2 * (low * (period - remainder) + high * remainder) + period) / (2 * period) -
         InterpOffset;
     code = (value + longint'(noise[index]) + 512) >>> 10;
     if (code > 63) code = 63;
@@ -228,9 +274,31 @@ class ag_channel;
     return quotient;
   endfunction
 
-  // centre of bit b from edge 0
+  // BIT INSTANTS from edge 0
+  function longint bit_start_fs(longint index);
+    if (index < step_bit) return index * bit_fs - start_fs;
+    return step_start_fs + (index - step_bit) * step_period_fs;
+  endfunction
+
+  function longint period_of(longint index);
+    return (index < step_bit) ? bit_fs : step_period_fs;
+  endfunction
+
   function longint centre_fs(longint index);
-    return index * bit_fs + bit_fs / 2 - start_fs;
+    return bit_start_fs(index) + period_of(index) / 2;
+  endfunction
+
+  // bit that holds an instant
+  function longint bit_at(longint time_fs);
+    if (!stepped || time_fs < step_start_fs) return floor_div(time_fs + start_fs, bit_fs);
+    return step_bit + floor_div(time_fs - step_start_fs, step_period_fs);
+  endfunction
+
+  // channel position of an instant in bits, 0.5 at the centre of bit 0
+  function real position_bits(real time_fs);
+    if (!stepped || time_fs < real'(step_start_fs))
+      return (time_fs + real'(start_fs)) / real'(bit_fs);
+    return real'(step_bit) + (time_fs - real'(step_start_fs)) / real'(step_period_fs);
   endfunction
 endclass
 

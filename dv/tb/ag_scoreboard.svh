@@ -575,9 +575,9 @@ class ag_scoreboard;
       if (index != ber_next) ber_breaks++;
       ber_next = index + 1;
       ber_bits.push_back(byte'(beat.tdata[lane]));
-      if (ber_first_sample < 0 &&
-          record.start_fs + lane * record.period_fs + channel.start_fs >=
-          ber_first_bit * channel.bit_fs)
+      if (ber_first_sample < 0 && channel.bit_at(
+              record.start_fs + lane * record.period_fs
+          ) >= ber_first_bit)
         ber_first_sample = index;
     end
   endfunction
@@ -629,7 +629,7 @@ class ag_scoreboard;
 
   // bit whose centre is nearest to an instant
   function longint bit_at(longint time_fs);
-    return ag_channel::floor_div(time_fs + channel.start_fs, channel.bit_fs);
+    return channel.bit_at(time_fs);
   endfunction
 
   // Sampling instants against the nearest bit centre, taken on the input
@@ -638,11 +638,11 @@ class ag_scoreboard;
     if (channel == null || !record.channel || record.start_fs < timing_from_fs) return;
     for (int lane = 0; lane < 4; lane++) begin
       longint time_fs;
-      longint offset;
+      longint index;
       real error_t;
       time_fs = record.start_fs + lane * record.period_fs;
-      offset  = time_fs - channel.centre_fs(bit_at(time_fs));
-      error_t = real'(offset) / real'(channel.bit_fs);
+      index   = bit_at(time_fs);
+      error_t = real'(time_fs - channel.centre_fs(index)) / real'(channel.period_of(index));
       timing_samples++;
       timing_sum += error_t;
       timing_square += error_t * error_t;

@@ -245,3 +245,94 @@ def test_table_interpolation_follows_the_exact_waveform():
     x = instants / channel.bit_period_fs
     exact = (2.0 * readout(x) - 0.5 * readout(x - 1) - 0.5 * readout(x + 1)) * ch.gain_fine()
     assert np.abs(channel.waveform_at(instants) - exact).max() < 0.05 * ch.FINE_PER_LSB
+
+
+# FREQUENCY STEP
+def stepped(step_ppm, step_bit=2500, **overrides):
+    values = {"frames": 3, "seed": 17, "ppm": 20000, "start_fs": 123457}
+    values.update(overrides)
+    return ch.Channel(step_bit=step_bit, step_ppm=step_ppm, **values)
+
+
+def test_zero_step_changes_nothing():
+    plain = stepped(0, step_bit=0)
+    held = stepped(0, step_bit=2500)
+    assert held.step_period_fs == plain.bit_period_fs
+    assert held.duration_fs == plain.duration_fs
+    rng = np.random.default_rng(3)
+    instants = np.sort(rng.integers(0, plain.duration_fs - 2 * plain.bit_period_fs, size=4000))
+    for channel in (plain, held):
+        grid, remainder, period = channel.position_fs(instants)
+        scaled = (instants + channel.start_fs) * ch.GRID
+        assert np.array_equal(grid, scaled // channel.bit_period_fs)
+        assert np.array_equal(remainder, scaled % channel.bit_period_fs)
+        assert (period == channel.bit_period_fs).all()
+    assert np.array_equal(held.waveform_at(instants), plain.waveform_at(instants))
+    assert np.array_equal(held.waveform_real(instants + 0.25), plain.waveform_real(instants + 0.25))
+    assert np.array_equal(held.bit_position(instants + 0.25), plain.bit_position(instants + 0.25))
+    bits = np.arange(0, plain.nbits + 1, 7)
+    assert np.array_equal(held.bit_start_fs(bits), bits * plain.bit_period_fs - plain.start_fs)
+
+
+@pytest.mark.parametrize("step_ppm", [10000, -10000])
+def test_step_period_and_bit_instants(step_ppm):
+    channel = stepped(step_ppm)
+    before = channel.bit_period_fs
+    after = channel.step_period_fs
+    assert after == ch.bit_period_fs(ch.RATE_1G6, 20000 + step_ppm)
+    assert channel.step_fs == 2500 * before - channel.start_fs
+    assert channel.bit_start_fs(2500) == channel.step_fs
+    assert channel.bit_start_fs(2400) == 2400 * before - channel.start_fs
+    assert channel.bit_start_fs(2600) - channel.bit_start_fs(2500) == 100 * after
+    assert channel.duration_fs == channel.step_fs + (channel.nbits - 2500) * after
+
+    # every bit boundary sits on its own grid point, on either side of the step
+    for bit in (10, 2499, 2500, 2501, 4000, channel.nbits - 1):
+        start = channel.bit_start_fs(bit)
+        grid, remainder, period = channel.position_fs(np.array([start]))
+        assert (grid[0], remainder[0]) == (bit * ch.GRID, 0)
+        assert period[0] == (before if bit < 2500 else after)
+        assert channel.waveform_at(np.array([start]))[0] == channel.table[bit * ch.GRID]
+        assert channel.bit_position(float(start)) == pytest.approx(bit, abs=1e-9)
+
+    # a grid step after the step takes exactly a grid step of the new period
+    offsets = np.arange(0, 40 * after, after // ch.GRID + 1)
+    grid, remainder, _ = channel.position_fs(channel.step_fs + offsets)
+    assert np.array_equal(grid, 2500 * ch.GRID + offsets * ch.GRID // after)
+    assert np.array_equal(remainder, offsets * ch.GRID % after)
+
+
+@pytest.mark.parametrize("step_ppm", [10000, -10000])
+def test_positions_continuous_at_the_step(step_ppm):
+    channel = stepped(step_ppm)
+    instants = channel.step_fs + np.arange(-3000, 3001)
+    grid, remainder, period = channel.position_fs(instants)
+    position = grid + remainder / period
+    steps = np.diff(position)
+    assert steps.min() >= 0.0
+    assert steps.max() < ch.GRID / min(channel.bit_period_fs, channel.step_period_fs) + 1e-9
+    value = channel.waveform_at(instants)
+    assert np.abs(np.diff(value)).max() <= 16
+    real = channel.bit_position(instants.astype(float))
+    assert np.abs(real - position / ch.GRID).max() < 1e-9
+
+
+@pytest.mark.parametrize("step_ppm", [10000, -10000])
+def test_integer_and_real_paths_agree_across_the_step(step_ppm):
+    channel = stepped(step_ppm)
+    rng = np.random.default_rng(8)
+    low = channel.bit_start_fs(2000)
+    high = channel.bit_start_fs(3000)
+    instants = np.sort(rng.integers(low, high, size=6000))
+    exact = channel.waveform_at(instants)
+    real = channel.waveform_real(instants.astype(float))
+    assert np.abs(exact - real).max() <= 0.5 + 1e-6
+
+
+def test_step_in_the_files(tmp_path):
+    channel = stepped(-10000, step_bit=3000)
+    base = channel.write_files(str(tmp_path), "step")
+    settings = dict(line.split() for line in open(base + ".cfg"))
+    assert int(settings["step_bit"]) == 3000
+    assert int(settings["step_period_fs"]) == channel.step_period_fs
+    assert int(settings["noise_points"]) * ch.DCO_TOP_PERIOD_FS >= channel.duration_fs

@@ -108,6 +108,23 @@ def test_fixed_sampling_tracks_bits():
     assert np.allclose(frontend.timing_error(), 0.0)
 
 
+def test_timing_error_follows_a_frequency_step():
+    channel = ch.Channel(frames=4, seed=3, noise=False, start_fs=312500, step_bit=2000, step_ppm=10000)
+    frontend = fe.SyncFrontEnd(channel)
+    words = fe.run_fixed(frontend, 1000)
+    centres = channel.bit_centres()
+    assert np.array_equal(words.reshape(-1)[:2000], fe.quantize(centres[:2000]))
+    assert np.allclose(frontend.timing_error().reshape(-1)[:2000], 0.0)
+
+    # the DCO stays at 1.6 GHz, so every later sample is 1% of a bit further on
+    sample = np.arange(2000, 4000)
+    expected = 2000 + ((sample - 2000) * 625000 + 312500) / channel.step_period_fs - 0.5
+    expected -= np.rint(expected)
+    assert np.allclose(frontend.timing_error().reshape(-1)[2000:], expected, atol=1e-9)
+    times = frontend.sample_times().astype(float)
+    assert np.array_equal(frontend.sample_positions(), channel.bit_position(times))
+
+
 def test_real_front_end_agrees_on_integer_codes(channel):
     exact = fe.SyncFrontEnd(channel)
     real = fe.SyncFrontEnd(channel, real=True)

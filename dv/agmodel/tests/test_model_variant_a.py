@@ -215,6 +215,19 @@ def test_timing_error_helper():
     assert np.allclose(later, 0.0, atol=1e-9)
 
 
+def test_timing_error_helper_across_a_frequency_step():
+    channel = ch.Channel(frames=2, seed=4, rate=1_200_000_000, step_bit=20, step_ppm=-10000)
+    period = channel.bit_period_fs
+    assert channel.step_period_fs > period
+    plain = np.arange(40) + 0.5
+    centres = np.where(plain < 20, plain * period, 20 * period + (plain - 20) * channel.step_period_fs)
+    positions = centres / 625000 * ONE
+    assert np.allclose(timing_error(positions, 1, channel=channel), 0.0, atol=1e-9)
+    assert not np.allclose(timing_error(positions, 1, period)[20:], 0.0, atol=1e-3)
+    late = positions + 0.02 * channel.step_period_fs / 625000 * ONE
+    assert math.isclose(rms_timing_error(late, 5, 10, 1, channel=channel), 0.02, rel_tol=1e-6)
+
+
 # TWIN
 def test_twin_loop_signs_and_event():
     from agmodel.twin import TwinA
