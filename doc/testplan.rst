@@ -116,7 +116,8 @@ Every run starts the design's registers from random values
    * - ``fe_equal``
      - The testbench ADC words equal those of the Python front end for the
        same channel and the same DCO code sequence, 8,000 words with a
-       random walk of the DCO code. Needs no device.
+       random walk of the DCO code. The channel steps by +1% at bit 16,000,
+       about half way. Needs no device.
    * - ``e2e_directed``
      - Two runs at 1.6 Gbit/s with the MMSE coefficients, ``tready`` high,
        every beat and DCO word against the model.
@@ -128,6 +129,17 @@ Every run starts the design's registers from random values
        lock 8,000 bits after the channel starts, no beat of a later word
        carries NOLOCK, and the next 2,000 bits have no slip and at most 5%
        errors against the recorded data.
+   * - ``slip``
+     - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
+       +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
+       lock flags by bit 8,000. After the step some sampling instant skips
+       or repeats a channel bit, STATUS.PHASE_LOCK (read over APB) falls
+       within 6,000 bits of the step, INT_STATUS.LOCK_LOSS is set,
+       CNT_LOCK_LOSS steps and beats after the fall carry NOLOCK. Both
+       flags are back within 8,000 bits of the fall and stay set on every
+       read for 4,000 more bits with no further LOCK_LOSS, and those bits
+       carry no NOLOCK, no slip and at most 5% errors. The 6,000-bit bound
+       is provisional until the timing notes state one.
    * - ``timing_rms``
      - 1.6 Gbit/s, 20,000 bits to settle, then the RMS distance of 80,000
        sampling instants from the nearest bit centre is at most 0.03 T.
@@ -401,9 +413,9 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
      - What it checks
    * - ``va_fe_equal``
      - The testbench ADC words equal those of the Python fixed-rate front
-       end, 3,000 words each on channels at 1.55 Gbit/s, 1.2 Gbit/s -4% and
-       0.8 Gbit/s +4%, with the device enabled for two of them. Every cycle
-       runs at code 15000.
+       end, 3,000 words each on channels at 1.55 Gbit/s, 1.2 Gbit/s -4%
+       (stepping by +1% at bit 4,000) and 0.8 Gbit/s +4%, with the device
+       enabled for two of them. Every cycle runs at code 15000.
    * - ``va_dco_hold``
      - DCO_INIT, DCO_MIN and DCO_MAX written away from their reset values,
        then a run at 1.2 Gbit/s. ``dco_word`` stays at 15000.
@@ -422,6 +434,11 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        STATUS shows frequency and phase lock 8,000 bits after the channel
        starts, and the next 2,000 bits carry no NOLOCK, no slip and at
        most 5% errors against the recorded data.
+   * - ``va_slip``
+     - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step. The
+       slip after the step is found on the model's NCO positions against
+       the channel bits, and the bits after the relock are counted as in
+       ``va_lock_1200``.
    * - ``va_timing_rms``
      - 1.55, 1.2 and 0.8 Gbit/s at 20 dB, 20,000 bits to settle, then the
        RMS timing error of 40,000 channel samples is at most 0.03 T.

@@ -157,6 +157,9 @@ class ag_test_fe_equal extends ag_test;
     cfg = new(seed, 1600, 0);
     cfg.snr_mdb = 20000;
     cfg.nbits = 40000;
+    // about 33,000 bits are sampled, so the later half sees the step
+    cfg.step_bit = 16000;
+    cfg.step_ppm = 10000;
     channel = env.new_channel(cfg);
     env.check(channel.ok, "channel could not be opened");
     if (!channel.ok) return;
@@ -297,6 +300,296 @@ class ag_test_lock extends ag_test;
     cfg.amp_asym_ppm = amp_ppm;
     cfg.nbits = lock_bits + check_bits + 4000;
     scenario_core(cfg, lock_bits, passed);
+  endtask
+endclass
+
+// LOCK WATCH
+// STATUS is read over APB in a loop. A read shows the lock state at some
+// point of the access, so a bit noted here is late by up to one access and
+// the pause before it (about 100 bits at 1.6 Gbit/s).
+class ag_lock_watch;
+  localparam int PollEdges = 4;
+  localparam int HoldPollEdges = 64;
+
+  ag_env  env;
+  string  what;
+  longint fall_bit;  // -1 while PHASE_LOCK has not been read low
+  longint relock_bit;  // -1 while both flags have not been read high again
+  longint lock_losses;  // CNT_LOCK_LOSS when armed
+
+  function new(ag_env environment, string scenario);
+    env = environment;
+    what = scenario;
+    fall_bit = -1;
+    relock_bit = -1;
+  endfunction
+
+  function longint bit_now();
+    return env.channel.bit_at(env.frontend.channel_time_fs());
+  endfunction
+
+  task automatic wait_bit(longint index);
+    while (bit_now() < index) env.wait_edges(16);
+  endtask
+
+  task automatic read_status(output bit freq_lock, output bit phase_lock);
+    logic [31:0] value;
+    env.read_ok(AG_REG_STATUS, value);
+    freq_lock  = value[AG_ST_FREQ_LOCK];
+    phase_lock = value[AG_ST_PHASE_LOCK];
+  endtask
+
+  // both flags by lock_bit as the requirement asks. A late lock is waited
+  // for up to last_bit, so that the rest of the scenario can still run.
+  task automatic check_locked_at(longint lock_bit, longint last_bit, output bit locked);
+    bit freq_lock;
+    bit phase_lock;
+    longint lock_at;
+    wait_bit(lock_bit);
+    read_status(freq_lock, phase_lock);
+    env.check(freq_lock && phase_lock, $sformatf(
+              "%s: FREQ_LOCK %0d PHASE_LOCK %0d at bit %0d", what, freq_lock, phase_lock, lock_bit
+              ));
+    lock_at = lock_bit;
+    if (!(freq_lock && phase_lock)) wait_locked(last_bit, lock_at);
+    locked = lock_at >= 0;
+    env.check(locked, $sformatf("%s: not locked by bit %0d, the rest is skipped", what, last_bit));
+  endtask
+
+  task automatic wait_locked(longint last_bit, output longint at_bit);
+    bit freq_lock;
+    bit phase_lock;
+    at_bit = -1;
+    while (at_bit < 0 && bit_now() <= last_bit) begin
+      read_status(freq_lock, phase_lock);
+      if (freq_lock && phase_lock) at_bit = bit_now();
+      else env.wait_edges(PollEdges);
+    end
+  endtask
+
+  // LOCK_LOSS cleared and CNT_LOCK_LOSS noted
+  task automatic arm();
+    logic [31:0] value;
+    env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_LOCK_LOSS);
+    env.read_ok(AG_REG_CNT_LOCK_LOSS, value);
+    lock_losses = longint'(value);
+  endtask
+
+  task automatic wait_fall(longint last_bit);
+    bit freq_lock;
+    bit phase_lock;
+    while (fall_bit < 0 && bit_now() <= last_bit) begin
+      read_status(freq_lock, phase_lock);
+      if (!phase_lock) fall_bit = bit_now();
+      else env.wait_edges(PollEdges);
+    end
+  endtask
+
+  task automatic wait_relock(longint last_bit);
+    wait_locked(last_bit, relock_bit);
+  endtask
+
+  // PHASE_LOCK down within bound bits of the step, with LOCK_LOSS and its count
+  task automatic check_fall(longint step_bit, longint bound);
+    logic [31:0] value;
+    if (fall_bit < 0) begin
+      env.check(1'b0, $sformatf(
+                "%s: PHASE_LOCK high to bit %0d, not low within %0d bits of the step at bit %0d",
+                what,
+                bit_now(),
+                bound,
+                step_bit
+                ));
+      return;
+    end
+    env.check(fall_bit >= step_bit && fall_bit <= step_bit + bound, $sformatf(
+              "%s: PHASE_LOCK read low at bit %0d, expected within %0d bits of the step at bit %0d",
+              what,
+              fall_bit,
+              bound,
+              step_bit
+              ));
+    env.read_ok(AG_REG_INT_STATUS, value);
+    env.check(value[AG_IRQ_LOCK_LOSS], $sformatf(
+              "%s: INT_STATUS %h after PHASE_LOCK fell, LOCK_LOSS not set", what, value));
+    env.read_ok(AG_REG_CNT_LOCK_LOSS, value);
+    env.check(
+        longint'(value) > lock_losses, $sformatf(
+        "%s: CNT_LOCK_LOSS %0d after PHASE_LOCK fell, %0d before the step", what, value, lock_losses
+        ));
+  endtask
+
+  task automatic check_relock(longint bound);
+    if (fall_bit < 0) return;
+    if (relock_bit < 0) begin
+      env.check(1'b0, $sformatf(
+                "%s: not locked again at bit %0d, expected by %0d bits after the fall at bit %0d",
+                what,
+                bit_now(),
+                bound,
+                fall_bit
+                ));
+      return;
+    end
+    env.check(relock_bit - fall_bit <= bound, $sformatf(
+              "%s: both lock flags high at bit %0d, expected by %0d bits after the fall at bit %0d",
+              what,
+              relock_bit,
+              bound,
+              fall_bit
+              ));
+  endtask
+
+  // Both flags on every read up to last_bit, and no further LOCK_LOSS.
+  task automatic hold(longint last_bit);
+    bit freq_lock;
+    bit phase_lock;
+    longint unlocked;
+    longint first_unlocked;
+    logic [31:0] value;
+    arm();
+    unlocked = 0;
+    first_unlocked = -1;
+    while (bit_now() < last_bit) begin
+      env.wait_edges(HoldPollEdges);
+      read_status(freq_lock, phase_lock);
+      if (!(freq_lock && phase_lock)) begin
+        unlocked++;
+        if (first_unlocked < 0) first_unlocked = bit_now();
+      end
+    end
+    env.check(unlocked == 0, $sformatf(
+              "%s: %0d STATUS reads not locked after the relock, the first at bit %0d",
+              what,
+              unlocked,
+              first_unlocked
+              ));
+    env.read_ok(AG_REG_INT_STATUS, value);
+    env.check(!value[AG_IRQ_LOCK_LOSS], $sformatf(
+              "%s: INT_STATUS %h, LOCK_LOSS after the relock", what, value));
+    env.read_ok(AG_REG_CNT_LOCK_LOSS, value);
+    env.check(longint'(value) == lock_losses, $sformatf(
+              "%s: CNT_LOCK_LOSS went from %0d to %0d after the relock", what, lock_losses, value));
+  endtask
+endclass
+
+// SLIP AFTER A FREQUENCY STEP
+// A locked loop meets a 1% step of the channel frequency, more than the
+// tracking gains can follow, so it slips until the lock detector drops
+// back to acquisition.
+class ag_test_slip extends ag_test;
+  localparam int RateMbps = 1600;
+  localparam int StepPpm = 10000;
+  localparam int LockBits = 8000;  // the requirement's lock time
+  localparam int SettleBits = 1000;  // locked at least this long before the step
+  localparam int Seeds = 4;
+  localparam int StepBit = 12000;  // first scenario, later ones a quarter frame on each
+  localparam int StepSpread = 483;
+  // Bits from the step to the fall of PHASE_LOCK. Provisional, until the
+  // timing notes state the bound of the lock detector.
+  localparam int SlipBound = 6000;
+  localparam int RelockBits = 8000;  // from the fall to both flags
+  localparam int HoldBits = 4000;
+  localparam int LateReach = 4000;  // watched past a bound, to report a late event
+  localparam int ChannelBits =
+      StepBit + (Seeds - 1) * StepSpread + SlipBound + 2 * RelockBits + 2 * LateReach + HoldBits;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("slip", c, a, x, s);
+    env.required_covers = '{"locked_beat"};
+  endfunction
+
+  virtual task body();
+    int failed;
+    load_mmse(RateMbps);
+    env.time_limit_fs = 64'd1_000_000_000_000;
+    failed = 0;
+    for (int i = 0; i < Seeds; i++) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        bit passed;
+        scenario(seed * 100 + i, StepBit + i * StepSpread, sign * StepPpm, passed);
+        if (!passed) failed++;
+      end
+    end
+    env.check(failed == 0, $sformatf("%0d of %0d slip scenarios failed", failed, 2 * Seeds));
+  endtask
+
+  task automatic scenario(int unsigned channel_seed, int step_bit, int step_ppm, output bit passed);
+    ag_channel_cfg cfg;
+    ag_scoreboard board;
+    ag_lock_watch watch;
+    bit locked;
+    longint errors_before;
+    longint nolock_at_fall;
+    board = env.scoreboard;
+    errors_before = board.errors;
+    cfg = new(channel_seed, RateMbps, 0);
+    cfg.step_bit = step_bit;
+    cfg.step_ppm = step_ppm;
+    cfg.nbits = ChannelBits;
+    env.start_run(cfg, dco_code(RateMbps));
+    if (!env.channel.ok) begin
+      passed = 1'b0;
+      return;
+    end
+    watch = new(env, cfg.describe());
+    watch.check_locked_at(LockBits, step_bit - SettleBits, locked);
+    if (!locked) begin
+      stop_run();
+      passed = 1'b0;
+      return;
+    end
+
+    // SLIP
+    // Sampling instants from the step on, against the channel's own bits.
+    board.analysis_on = 1'b1;
+    board.clear_analysis(env.channel.bit_start_fs(step_bit));
+    watch.arm();
+    watch.wait_fall(step_bit + SlipBound + LateReach);
+    nolock_at_fall = board.nolock_after;
+    watch.check_fall(step_bit, SlipBound);
+    if (watch.fall_bit >= 0) watch.wait_relock(watch.fall_bit + RelockBits + LateReach);
+    watch.check_relock(RelockBits);
+    board.count_true_errors();
+    env.check(board.slips > 0, $sformatf(
+              "%s: no sampling instant skipped or repeated a bit between the step and bit %0d",
+              cfg.describe(),
+              watch.bit_now()
+              ));
+    if (watch.fall_bit >= 0)
+      env.check(board.nolock_after > nolock_at_fall, $sformatf(
+                "%s: no beat presented after the fall of PHASE_LOCK carried NOLOCK", cfg.describe()
+                ));
+    $display("INFO %s: PHASE_LOCK low at bit %0d, both flags at bit %0d, %0d slips from the step",
+             cfg.describe(), watch.fall_bit, watch.relock_bit, board.slips);
+
+    // AFTER THE RELOCK
+    if (watch.relock_bit >= 0) begin
+      board.clear_analysis(env.frontend.channel_time_fs());
+      watch.hold(watch.relock_bit + HoldBits);
+      env.wait_edges(AG_LAT_S + 4);
+      stop_run();
+      board.count_true_errors();
+      env.check(board.nolock_after == 0, $sformatf(
+                "%s: %0d beats with NOLOCK after the relock", cfg.describe(), board.nolock_after));
+      env.check(board.bits_counted > HoldBits * 9 / 10, $sformatf(
+                "%s: only %0d bits after the relock compared with the true data",
+                cfg.describe(),
+                board.bits_counted
+                ));
+      env.check(board.slips == 0, $sformatf(
+                "%s: %0d bit slips after the relock", cfg.describe(), board.slips));
+      env.check(board.bit_errors * 20 <= board.bits_counted, $sformatf(
+                "%s: %0d bit errors in %0d bits after the relock",
+                cfg.describe(),
+                board.bit_errors,
+                board.bits_counted
+                ));
+      $display("INFO %s: %0d errors in %0d bits after the relock, %0d slips", cfg.describe(),
+               board.bit_errors, board.bits_counted, board.slips);
+    end else stop_run();
+    board.analysis_on = 1'b0;
+    passed = (board.errors == errors_before);
   endtask
 endclass
 
@@ -1136,6 +1429,7 @@ class ag_test_select;
     ag_test_e2e_directed e2e_directed;
     ag_test_e2e_random e2e_random;
     ag_test_fe_equal fe_equal;
+    ag_test_slip slip;
     ag_test_timing_rms timing_rms;
     ag_test_latency latency;
     ag_test_backpressure backpressure;
@@ -1171,6 +1465,10 @@ class ag_test_select;
         rate = (test_name() == "lock_1600") ? 1600 : (test_name() == "lock_1200") ? 1200 : 800;
         lock = new(c, a, x, seed, rate);
         return lock;
+      end
+      "slip": begin
+        slip = new(c, a, x, seed);
+        return slip;
       end
       "timing_rms": begin
         timing_rms = new(c, a, x, seed);

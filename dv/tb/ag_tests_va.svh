@@ -76,7 +76,7 @@ virtual class ag_test_va extends ag_test;
   function real position_bits(longint position);
     real time_fs;
     time_fs = (4.0 * real'(enable_edge() - 1) + real'(position) / 16384.0) * 625000.0;
-    return (time_fs + real'(env.channel.start_fs)) / real'(env.channel.bit_fs);
+    return env.channel.position_bits(time_fs);
   endfunction
 
   // Timing error of one position against the nearest bit centre, in T
@@ -187,7 +187,8 @@ class ag_test_va_fe_equal extends ag_test_va;
     env.scoreboard.model_enabled = 1'b0;
   endfunction
 
-  task compare_channel(int rate_mbps, int offset_ppm, int words_count);
+  task compare_channel(int rate_mbps, int offset_ppm, int words_count, int step_bit = 0,
+                       int step_ppm = 0);
     ag_channel_cfg cfg;
     ag_channel channel;
     ag_vec_t args;
@@ -196,6 +197,8 @@ class ag_test_va_fe_equal extends ag_test_va;
     int mismatches;
     cfg = new(seed + rate_mbps, rate_mbps, offset_ppm);
     cfg.nbits = bits_for(words_count, rate_mbps);
+    cfg.step_bit = step_bit;
+    cfg.step_ppm = step_ppm;
     channel = env.new_channel(cfg);
     env.check(channel.ok, "channel could not be opened");
     if (!channel.ok) return;
@@ -250,7 +253,7 @@ class ag_test_va_fe_equal extends ag_test_va;
     // The device is enabled so that dco_word is seen to hold while it runs.
     compare_channel(1550, 0, 3000);
     env.enable(1'b1);
-    compare_channel(1200, -40000, 3000);
+    compare_channel(1200, -40000, 3000, 4000, 10000);
     compare_channel(800, 40000, 3000);
     env.enable(1'b0);
     env.wait_edges(16);
@@ -925,6 +928,159 @@ class ag_test_va_ber extends ag_test_va;
   endtask
 endclass
 
+// SLIP AFTER A FREQUENCY STEP, variant A at 1.2 Gbit/s
+class ag_test_va_slip extends ag_test_va;
+  localparam int RateMbps = 1200;
+  localparam int StepPpm = 10000;
+  localparam int LockBits = 8000;  // the requirement's lock time
+  localparam int SettleBits = 1000;  // locked at least this long before the step
+  localparam int Seeds = 4;
+  localparam int StepBit = 12000;  // first scenario, later ones a quarter frame on each
+  localparam int StepSpread = 483;
+  // Bits from the step to the fall of PHASE_LOCK. Provisional, until the
+  // timing notes state the bound of the lock detector.
+  localparam int SlipBound = 6000;
+  localparam int RelockBits = 8000;  // from the fall to both flags
+  localparam int HoldBits = 4000;
+  localparam int LateReach = 4000;  // watched past a bound, to report a late event
+  localparam int ChannelBits =
+      StepBit + (Seeds - 1) * StepSpread + SlipBound + 2 * RelockBits + 2 * LateReach + HoldBits;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("va_slip", c, a, x, s);
+    env.required_covers = '{"locked_beat"};
+  endfunction
+
+  virtual task body();
+    int failed;
+    if (!on_variant_a()) return;
+    load_mmse(RateMbps);
+    env.time_limit_fs = 64'd1_000_000_000_000;
+    failed = 0;
+    for (int i = 0; i < Seeds; i++) begin
+      for (int sign = 1; sign >= -1; sign -= 2) begin
+        bit passed;
+        scenario(seed * 100 + i, StepBit + i * StepSpread, sign * StepPpm, passed);
+        if (!passed) failed++;
+      end
+    end
+    env.check(failed == 0, $sformatf("%0d of %0d slip scenarios failed", failed, 2 * Seeds));
+  endtask
+
+  function longint nolock_words();
+    longint count;
+    count = 0;
+    foreach (env.scoreboard_va.analysed_nolock[i])
+    if (env.scoreboard_va.analysed_nolock[i]) count++;
+    return count;
+  endfunction
+
+  // Channel samples between two bits that skip or repeat a bit, found on
+  // the model's NCO positions.
+  function longint position_slips(longint from_bit, longint to_bit);
+    ag_vec_t result;
+    bit ok;
+    longint previous;
+    longint slips;
+    env.scoreboard.flush();
+    result = ag_py::call(
+        "ag_tb_va.model_positions",
+        '{env.scoreboard.model_handle, env.scoreboard.run, 0, 2 * to_bit + 4096},
+        ok
+    );
+    env.check(ok && result.size() > 1, "model positions not available for the slip count");
+    previous = -1;
+    slips = 0;
+    for (int i = 1; i < result.size(); i++) begin
+      longint index;
+      index = longint'($floor(position_bits(result[i])));
+      if (index > to_bit) break;
+      if (index < from_bit) continue;
+      if (previous >= 0 && index != previous + 1) slips++;
+      previous = index;
+    end
+    env.check(previous >= to_bit - 64, $sformatf(
+              "model positions end at bit %0d, before bit %0d", previous, to_bit));
+    return slips;
+  endfunction
+
+  task automatic scenario(int unsigned channel_seed, int step_bit, int step_ppm, output bit passed);
+    ag_channel_cfg cfg;
+    ag_lock_watch watch;
+    bit locked;
+    longint errors_before;
+    longint nolock_at_fall;
+    longint slip_end;
+    longint slips;
+    errors_before = env.scoreboard.errors;
+    cfg = new(channel_seed, RateMbps, 0);
+    cfg.step_bit = step_bit;
+    cfg.step_ppm = step_ppm;
+    cfg.nbits = ChannelBits;
+    env.scoreboard.analysis_on = 1'b1;
+    start_run_va(cfg, nco_step(RateMbps));
+    if (!env.channel.ok) begin
+      passed = 1'b0;
+      return;
+    end
+    watch = new(env, cfg.describe());
+    watch.check_locked_at(LockBits, step_bit - SettleBits, locked);
+    if (!locked) begin
+      stop_run_va();
+      env.scoreboard.analysis_on = 1'b0;
+      passed = 1'b0;
+      return;
+    end
+
+    // SLIP
+    watch.arm();
+    watch.wait_fall(step_bit + SlipBound + LateReach);
+    nolock_at_fall = nolock_words();
+    watch.check_fall(step_bit, SlipBound);
+    if (watch.fall_bit >= 0) watch.wait_relock(watch.fall_bit + RelockBits + LateReach);
+    watch.check_relock(RelockBits);
+    if (watch.fall_bit >= 0)
+      env.check(nolock_words() > nolock_at_fall, $sformatf(
+                "%s: no beat presented after the fall of PHASE_LOCK carried NOLOCK", cfg.describe()
+                ));
+    slip_end = watch.bit_now() - 256;
+    slips = position_slips(step_bit, slip_end);
+    env.check(slips > 0, $sformatf(
+              "%s: no model NCO position skipped or repeated a bit between the step and bit %0d",
+              cfg.describe(),
+              slip_end
+              ));
+    $display("INFO %s: PHASE_LOCK low at bit %0d, both flags at bit %0d, %0d slips from the step",
+             cfg.describe(), watch.fall_bit, watch.relock_bit, slips);
+
+    // AFTER THE RELOCK
+    if (watch.relock_bit >= 0) watch.hold(watch.relock_bit + HoldBits);
+    env.wait_edges(2 * AG_LAT_S + 16);
+    stop_run_va();
+    env.scoreboard.analysis_on = 1'b0;
+    if (watch.relock_bit >= 0) begin
+      count_true_data(watch.relock_bit);
+      env.check(true_bits >= HoldBits * 8 / 10, $sformatf(
+                "%s: only %0d bits after the relock compared with the true data",
+                cfg.describe(),
+                true_bits
+                ));
+      env.check(true_nolock == 0, $sformatf(
+                "%s: %0d bits with NOLOCK after the relock", cfg.describe(), true_nolock));
+      env.check(true_slips == 0, $sformatf(
+                "%s: %0d bit slips after the relock", cfg.describe(), true_slips));
+      env.check(
+          true_errors * 20 <= true_bits, $sformatf(
+          "%s: %0d bit errors in %0d bits after the relock", cfg.describe(), true_errors, true_bits
+          ));
+      $display("INFO %s: %0d errors in %0d bits after the relock, %0d slips", cfg.describe(),
+               true_errors, true_bits, true_slips);
+    end
+    passed = (env.scoreboard.errors == errors_before);
+  endtask
+endclass
+
+
 // TEST SELECTION, variant A
 class ag_test_select_va;
   static function ag_test create(string name, virtual ag_core_if c, virtual ag_apb_if a,
@@ -939,6 +1095,7 @@ class ag_test_select_va;
     ag_test_va_reset reset;
     ag_test_va_ber ber;
     ag_test_va_dco_hold dco_hold;
+    ag_test_va_slip slip;
     case (name)
       "va_dco_hold": begin
         dco_hold = new(c, a, x, seed);
@@ -979,6 +1136,10 @@ class ag_test_select_va;
       "va_ber": begin
         ber = new(c, a, x, seed);
         return ber;
+      end
+      "va_slip": begin
+        slip = new(c, a, x, seed);
+        return slip;
       end
       default: return null;
     endcase
