@@ -129,6 +129,14 @@ Every run starts the design's registers from random values
        lock 8,000 bits after the channel starts, no beat of a later word
        carries NOLOCK, and the next 2,000 bits have no slip and at most 5%
        errors against the recorded data.
+   * - ``lock_lost_sync``
+     - 1.6 Gbit/s at 20 dB, -4% and +4%, each from ten start points, the
+       middles of ten equal slices of the frame. The channel starts that
+       many bits ahead of edge 0, less the bits that pass before word 0 is
+       sampled. A blank burst of 480 bits, beginning 224 bits ahead of it,
+       wipes out the second sync wholly inside the run, and the test checks
+       from the first sampling instant of word 0 that the burst lies over
+       that sync. Then the checks of the lock tests.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -434,11 +442,17 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        STATUS shows frequency and phase lock 8,000 bits after the channel
        starts, and the next 2,000 bits carry no NOLOCK, no slip and at
        most 5% errors against the recorded data.
+   * - ``va_lock_lost_sync``
+     - As ``lock_lost_sync``, at 1.2 Gbit/s with NCO_INIT at the nominal
+       step, with the bits after lock counted as in ``va_lock_1200``.
    * - ``va_slip``
-     - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step. The
-       slip after the step is found on the model's NCO positions against
-       the channel bits, and the bits after the relock are counted as in
-       ``va_lock_1200``.
+     - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
+       then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655
+       and 1.5345 Gbit/s, spacings of 1.022 and 1.043). Both stay below
+       1.597 Gbit/s, the 3% above the top rate that the interpolator notes
+       leave before the 1.0 clamp. The slip after the step is found on the
+       model's NCO positions against the channel bits, and the bits after
+       the relock are counted as in ``va_lock_1200``.
    * - ``va_timing_rms``
      - 1.55, 1.2 and 0.8 Gbit/s at 20 dB, 20,000 bits to settle, then the
        RMS timing error of 40,000 channel samples is at most 0.03 T.

@@ -39,10 +39,11 @@ def _module(name):
 def chan_write(args, base):
     """seed, rate (Mbit/s), ppm, frames, SNR (mdB), mark and amplitude
     asymmetry (ppm), blank start and length (bits), then optionally the
-    first bit and the size (ppm) of a frequency step. Writes the channel
-    files at base and returns the channel handle."""
+    first bit and the size (ppm) of a frequency step and the channel start
+    before edge 0 (fs). Writes the channel files at base and returns the
+    channel handle."""
     seed, rate_mbps, ppm, frames, snr_mdb, mark_ppm, amp_ppm, blank_start, blank_length = args[:9]
-    step_bit, step_ppm = (list(args[9:11]) + [0, 0])[:2]
+    step_bit, step_ppm, start_fs = (list(args[9:12]) + [0, 0, 0])[:3]
     channel = _module("channel")
     defects = []
     if blank_length > 0:
@@ -57,6 +58,7 @@ def chan_write(args, base):
         ppm=ppm,
         step_bit=step_bit,
         step_ppm=step_ppm,
+        start_fs=start_fs,
         defects=defects,
     )
     chan = channel.Channel(config)

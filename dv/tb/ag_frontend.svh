@@ -11,6 +11,7 @@ class ag_channel_cfg;
   int unsigned      nbits;
   int unsigned      step_bit;  // first bit at the stepped frequency
   int               step_ppm;  // frequency step from step_bit on, 0 for none
+  int unsigned      start_bit;  // channel bit that starts at edge 0
 
   constraint rate_c {rate_mbps inside {800, 1200, 1600};}
   constraint ppm_c {ppm inside {[-40000 : 40000]};}
@@ -37,11 +38,17 @@ class ag_channel_cfg;
     nbits = 20000;
     step_bit = 0;
     step_ppm = 0;
+    start_bit = 0;
   endfunction
 
   // bit period of the channel notes, in femtoseconds
   function longint bit_fs();
     return period_fs(ppm);
+  endfunction
+
+  // channel start ahead of edge 0
+  function longint start_fs();
+    return longint'(start_bit) * bit_fs();
   endfunction
 
   // bit period from step_bit on
@@ -70,6 +77,7 @@ class ag_channel_cfg;
         blank_length
     );
     if (step_ppm != 0) text = {text, $sformatf(" step %0d ppm at bit %0d", step_ppm, step_bit)};
+    if (start_bit != 0) text = {text, $sformatf(" start at bit %0d", start_bit)};
     return text;
   endfunction
 endclass
@@ -115,7 +123,8 @@ class ag_channel;
         cfg.blank_start,
         cfg.blank_length,
         cfg.step_bit,
-        cfg.step_ppm
+        cfg.step_ppm,
+        cfg.start_fs()
     };
     result = ag_py::call("chan_write", args, call_ok, base);
     if (call_ok && result.size() > 0) handle = result[0];
@@ -167,6 +176,11 @@ class ag_channel;
           cfg.step_fs(),
           cfg.step_bit
       );
+    if (start_fs != cfg.start_fs()) begin
+      $display("ERROR %0t: ", $time, "channel starts %0d fs before edge 0, expected %0d fs",
+               start_fs, cfg.start_fs());
+      return 1'b0;
+    end
     if (!read_values({base, ".wave"}, settings["wave_points"], wave)) return 1'b0;
     if (!read_values({base, ".noise"}, settings["noise_points"], noise)) return 1'b0;
 

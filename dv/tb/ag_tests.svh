@@ -222,8 +222,8 @@ class ag_test_lock extends ag_test;
   int check_bits;
 
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
-               int rate);
-    super.new($sformatf("lock_%0d", rate), c, a, x, s);
+               int rate, string test_name = "");
+    super.new(test_name == "" ? $sformatf("lock_%0d", rate) : test_name, c, a, x, s);
     rate_mbps = rate;
     env.required_covers = '{"locked_beat"};
     seeds = 20;
@@ -246,6 +246,10 @@ class ag_test_lock extends ag_test;
     env.check(failed == 0, $sformatf("%0d of %0d lock scenarios failed", failed, 2 * seeds));
   endtask
 
+  // checks on the run just started, none here
+  virtual task run_started(ag_channel_cfg cfg);
+  endtask
+
   // One run: lock by lock_bits from the start, then check_bits of data.
   task automatic scenario_core(ag_channel_cfg cfg, int lock_at_bits, output bit passed);
     longint deadline_fs;
@@ -260,6 +264,7 @@ class ag_test_lock extends ag_test;
     board.analysis_on = 1'b1;
     board.clear_analysis(deadline_fs);
     env.start_run(cfg, dco_code(cfg.rate_mbps));
+    run_started(cfg);
     while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
     env.read_ok(AG_REG_STATUS, status_value);
     env.check(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], $sformatf(
@@ -300,6 +305,105 @@ class ag_test_lock extends ag_test;
     cfg.amp_asym_ppm = amp_ppm;
     cfg.nbits = lock_bits + check_bits + 4000;
     scenario_core(cfg, lock_bits, passed);
+  endtask
+endclass
+
+// LOST SYNC
+// A run starts at a chosen bit of the frame, and a blank burst wipes out
+// the second sync that the run meets. The channel starts ahead of edge 0 by
+// the chosen bit less the bits that pass before word 0 is sampled, which
+// depend on the APB access that sets ENABLE, so the test finds the first
+// bit of word 0 and checks that the burst lies over the second sync after it.
+class ag_lost_sync_plan;
+  localparam int FrameBits = 1932;
+  localparam int Starts = 10;
+  localparam int SyncMargin = 16;  // a sync this close after word 0 may be unseen
+  localparam int BlankLead = 224;  // blank bits ahead of the sync
+  localparam int BlankBits = 480;
+  localparam longint EnableFs = 64'd100_000_000;  // channel edge 0 to word 0, typical
+
+  // frame bit of word 0 at a start point, the middles of ten equal slices
+  static function int frame_point(int index);
+    return FrameBits * (2 * index + 1) / (2 * Starts);
+  endfunction
+
+  // second sync starting SyncMargin bits or more after a bit
+  static function longint second_sync(longint first_bit);
+    return ((first_bit + SyncMargin + FrameBits - 1) / FrameBits + 1) * FrameBits;
+  endfunction
+
+  static function ag_channel_cfg channel(int unsigned seed, int rate_mbps, int offset_ppm,
+                                         int index, int run_bits);
+    ag_channel_cfg cfg;
+    longint lead;
+    longint start;
+    cfg   = new(seed, rate_mbps, offset_ppm);
+    lead  = (EnableFs + cfg.bit_fs() / 2) / cfg.bit_fs();
+    start = frame_point(index) - lead;
+    while (start < 0) start += FrameBits;
+    cfg.start_bit = int'(start);
+    cfg.blank_start = int'(second_sync(start + lead) - BlankLead);
+    cfg.blank_length = BlankBits;
+    cfg.nbits = int'(start) + run_bits;
+    return cfg;
+  endfunction
+
+  // word 0 of the run starts at first_bit
+  static function void check(ag_env env, ag_channel_cfg cfg, longint first_bit);
+    longint sync;
+    sync = second_sync(first_bit);
+    env.check(sync - BlankLead == cfg.blank_start, $sformatf(
+              "%s: word 0 at bit %0d, its second sync at bit %0d lies outside the blank burst",
+              cfg.describe(),
+              first_bit,
+              sync
+              ));
+    $display("INFO %s: word 0 at bit %0d (frame bit %0d), second sync at bit %0d blanked",
+             cfg.describe(), first_bit, first_bit % FrameBits, sync);
+  endfunction
+endclass
+
+// LOCK WITH THE SECOND SYNC LOST
+class ag_test_lock_lost_sync extends ag_test_lock;
+  longint enables_before;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new(c, a, x, s, 1600, "lock_lost_sync");
+  endfunction
+
+  virtual task body();
+    int failed;
+    int runs;
+    load_mmse(rate_mbps);
+    env.time_limit_fs = 64'd1_000_000_000_000;
+    failed = 0;
+    runs = 0;
+    for (int i = 0; i < ag_lost_sync_plan::Starts; i++) begin
+      for (int sign = -1; sign <= 1; sign += 2) begin
+        ag_channel_cfg cfg;
+        bit passed;
+        cfg = ag_lost_sync_plan::channel(seed * 100 + i, rate_mbps, sign * 40000, i,
+                                         lock_bits + check_bits + 4000);
+        enables_before = env.in_monitor.enables;
+        scenario_core(cfg, lock_bits, passed);
+        runs++;
+        if (!passed) failed++;
+      end
+    end
+    env.check(failed == 0, $sformatf("%0d of %0d lost-sync scenarios failed", failed, runs));
+  endtask
+
+  virtual task run_started(ag_channel_cfg cfg);
+    ag_scoreboard board;
+    longint first_edge;
+    board = env.scoreboard;
+    while (env.in_monitor.enables == enables_before) env.wait_edges(1);
+    first_edge = board.run_first_edge[board.run];
+    if (!board.words.exists(first_edge)) begin
+      env.check(1'b0, $sformatf("%s: word 0 of the run not recorded", cfg.describe()));
+      return;
+    end
+    ag_lost_sync_plan::check(env, cfg, env.channel.bit_at(board.words[first_edge].start_fs));
   endtask
 endclass
 
@@ -1430,6 +1534,7 @@ class ag_test_select;
     ag_test_e2e_random e2e_random;
     ag_test_fe_equal fe_equal;
     ag_test_slip slip;
+    ag_test_lock_lost_sync lock_lost_sync;
     ag_test_timing_rms timing_rms;
     ag_test_latency latency;
     ag_test_backpressure backpressure;
@@ -1469,6 +1574,10 @@ class ag_test_select;
       "slip": begin
         slip = new(c, a, x, seed);
         return slip;
+      end
+      "lock_lost_sync": begin
+        lock_lost_sync = new(c, a, x, seed);
+        return lock_lost_sync;
       end
       "timing_rms": begin
         timing_rms = new(c, a, x, seed);

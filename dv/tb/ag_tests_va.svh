@@ -440,8 +440,8 @@ class ag_test_va_lock extends ag_test_va;
   int check_bits;
 
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
-               int rate);
-    super.new($sformatf("va_lock_%0d", rate), c, a, x, s);
+               int rate, string test_name = "");
+    super.new(test_name == "" ? $sformatf("va_lock_%0d", rate) : test_name, c, a, x, s);
     rate_mbps = rate;
     env.required_covers = '{"locked_beat"};
     seeds = 10;
@@ -451,13 +451,8 @@ class ag_test_va_lock extends ag_test_va;
 
   task automatic scenario(int unsigned channel_seed, int offset_ppm, output bit passed);
     ag_channel_cfg cfg;
-    logic [31:0] status_value;
-    longint errors_before;
-    longint deadline_fs;
-    longint end_fs;
     int nco_init;
     longint rate_ppm;
-    errors_before = env.scoreboard.errors;
     // A channel above the top rate needs a spacing below the 1.0 clamp, so
     // there the offset goes on the NCO start and the channel stays nominal.
     rate_ppm = longint'(rate_mbps) * (1_000_000 + offset_ppm);
@@ -470,10 +465,25 @@ class ag_test_va_lock extends ag_test_va;
       nco_init = nco_step(rate_mbps);
     end
     cfg.nbits = lock_bits + check_bits + 4000;
+    scenario_core(cfg, nco_init, passed);
+  endtask
+
+  // checks on the run just started, none here
+  virtual task run_started(ag_channel_cfg cfg);
+  endtask
+
+  // One run: lock by lock_bits from the start, then check_bits of data.
+  task automatic scenario_core(ag_channel_cfg cfg, int nco_init, output bit passed);
+    logic [31:0] status_value;
+    longint errors_before;
+    longint deadline_fs;
+    longint end_fs;
+    errors_before = env.scoreboard.errors;
     deadline_fs = longint'(lock_bits) * cfg.bit_fs();
     end_fs = deadline_fs + longint'(check_bits) * cfg.bit_fs();
     env.scoreboard.analysis_on = 1'b1;
     start_run_va(cfg, nco_init);
+    run_started(cfg);
     while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
     env.read_ok(AG_REG_STATUS, status_value);
     env.check(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], $sformatf(
@@ -482,7 +492,7 @@ class ag_test_va_lock extends ag_test_va;
     env.wait_edges(2 * AG_LAT_S + 16);
     stop_run_va();
     env.scoreboard.analysis_on = 1'b0;
-    count_true_data(lock_bits);
+    count_true_data(longint'(cfg.start_bit) + lock_bits);
     env.check(true_bits >= check_bits * 8 / 10, $sformatf(
               "%s: only %0d bits compared with the true data", cfg.describe(), true_bits));
     env.check(true_nolock == 0, $sformatf(
@@ -510,6 +520,45 @@ class ag_test_va_lock extends ag_test_va;
       end
     end
     env.check(failed == 0, $sformatf("%0d of %0d lock scenarios failed", failed, 2 * seeds));
+  endtask
+endclass
+
+// LOCK WITH THE SECOND SYNC LOST, variant A at 1.2 Gbit/s
+class ag_test_va_lock_lost_sync extends ag_test_va_lock;
+  longint enables_before;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new(c, a, x, s, 1200, "va_lock_lost_sync");
+  endfunction
+
+  virtual task body();
+    int failed;
+    int runs;
+    if (!on_variant_a()) return;
+    env.time_limit_fs = 64'd1_000_000_000_000;
+    load_mmse(rate_mbps);
+    failed = 0;
+    runs   = 0;
+    for (int i = 0; i < ag_lost_sync_plan::Starts; i++) begin
+      for (int sign = -1; sign <= 1; sign += 2) begin
+        ag_channel_cfg cfg;
+        bit passed;
+        cfg = ag_lost_sync_plan::channel(seed * 100 + i, rate_mbps, sign * 40000, i,
+                                         lock_bits + check_bits + 4000);
+        enables_before = env.in_monitor.enables;
+        scenario_core(cfg, nco_step(rate_mbps), passed);
+        runs++;
+        if (!passed) failed++;
+      end
+    end
+    env.check(failed == 0, $sformatf("%0d of %0d lost-sync scenarios failed", failed, runs));
+  endtask
+
+  // ADC word 0 of the run was sampled in the cycle before the edge that
+  // raised adc_en.
+  virtual task run_started(ag_channel_cfg cfg);
+    while (env.in_monitor.enables == enables_before) env.wait_edges(1);
+    ag_lost_sync_plan::check(env, cfg, env.channel.bit_at(4 * (enable_edge() - 1) * 625000));
   endtask
 endclass
 
@@ -928,7 +977,11 @@ class ag_test_va_ber extends ag_test_va;
   endtask
 endclass
 
-// SLIP AFTER A FREQUENCY STEP, variant A at 1.2 Gbit/s
+// SLIP AFTER A FREQUENCY STEP, variant A at 1.2 and 1.55 Gbit/s
+// At the top rate a step of +1% gives 1.5655 Gbit/s, a spacing of 1.022,
+// and -1% gives 1.5345 Gbit/s, a spacing of 1.043. Both stay below 1.597
+// Gbit/s, the 3% of loop room that the top rate leaves above the 1.0
+// clamp, so the loop can still relock.
 class ag_test_va_slip extends ag_test_va;
   localparam int RateMbps = 1200;
   localparam int StepPpm = 10000;
@@ -960,11 +1013,19 @@ class ag_test_va_slip extends ag_test_va;
     for (int i = 0; i < Seeds; i++) begin
       for (int sign = 1; sign >= -1; sign -= 2) begin
         bit passed;
-        scenario(seed * 100 + i, StepBit + i * StepSpread, sign * StepPpm, passed);
+        scenario(RateMbps, seed * 100 + i, StepBit + i * StepSpread, sign * StepPpm, passed);
         if (!passed) failed++;
       end
     end
-    env.check(failed == 0, $sformatf("%0d of %0d slip scenarios failed", failed, 2 * Seeds));
+
+    // TOP RATE
+    load_mmse(TopRateMbps);
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      bit passed;
+      scenario(TopRateMbps, seed * 100 + Seeds, StepBit, sign * StepPpm, passed);
+      if (!passed) failed++;
+    end
+    env.check(failed == 0, $sformatf("%0d of %0d slip scenarios failed", failed, 2 * Seeds + 2));
   endtask
 
   function longint nolock_words();
@@ -1004,7 +1065,8 @@ class ag_test_va_slip extends ag_test_va;
     return slips;
   endfunction
 
-  task automatic scenario(int unsigned channel_seed, int step_bit, int step_ppm, output bit passed);
+  task automatic scenario(int rate_mbps, int unsigned channel_seed, int step_bit, int step_ppm,
+                          output bit passed);
     ag_channel_cfg cfg;
     ag_lock_watch watch;
     bit locked;
@@ -1013,12 +1075,12 @@ class ag_test_va_slip extends ag_test_va;
     longint slip_end;
     longint slips;
     errors_before = env.scoreboard.errors;
-    cfg = new(channel_seed, RateMbps, 0);
+    cfg = new(channel_seed, rate_mbps, 0);
     cfg.step_bit = step_bit;
     cfg.step_ppm = step_ppm;
     cfg.nbits = ChannelBits;
     env.scoreboard.analysis_on = 1'b1;
-    start_run_va(cfg, nco_step(RateMbps));
+    start_run_va(cfg, nco_step(rate_mbps));
     if (!env.channel.ok) begin
       passed = 1'b0;
       return;
@@ -1089,6 +1151,7 @@ class ag_test_select_va;
     ag_test_va_e2e e2e;
     ag_test_va_lane lane;
     ag_test_va_lock lock;
+    ag_test_va_lock_lost_sync lock_lost_sync;
     ag_test_va_timing_rms timing_rms;
     ag_test_va_blank blank;
     ag_test_va_commit commit;
@@ -1116,6 +1179,10 @@ class ag_test_select_va;
       "va_lock_800", "va_lock_1200", "va_lock_1550": begin
         lock = new(c, a, x, seed, name.substr(8, name.len() - 1).atoi());
         return lock;
+      end
+      "va_lock_lost_sync": begin
+        lock_lost_sync = new(c, a, x, seed);
+        return lock_lost_sync;
       end
       "va_timing_rms": begin
         timing_rms = new(c, a, x, seed);
