@@ -142,12 +142,11 @@ Every run starts the design's registers from random values
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
        lock flags by bit 8,000. After the step some sampling instant skips
        or repeats a channel bit, STATUS.PHASE_LOCK (read over APB) falls
-       within 6,000 bits of the step, INT_STATUS.LOCK_LOSS is set,
-       CNT_LOCK_LOSS steps and beats after the fall carry NOLOCK. Both
+       within 7,728 bits (four frames) of the step, INT_STATUS.LOCK_LOSS is
+       set, CNT_LOCK_LOSS steps and beats after the fall carry NOLOCK. Both
        flags are back within 8,000 bits of the fall and stay set on every
        read for 4,000 more bits with no further LOCK_LOSS, and those bits
-       carry no NOLOCK, no slip and at most 5% errors. The 6,000-bit bound
-       is provisional until the timing notes state one.
+       carry no NOLOCK, no slip and at most 5% errors.
    * - ``timing_rms``
      - 1.6 Gbit/s, 20,000 bits to settle, then the RMS distance of 80,000
        sampling instants from the nearest bit centre is at most 0.03 T.

@@ -951,10 +951,11 @@ variants, 3.6 Mbit in all) phase lock never fell after it was first set.
 Slip detection
 ~~~~~~~~~~~~~~
 
-The channel notes have no frequency step yet, so we modelled one locally:
-a channel whose bit period changes at bit 24,000 + 97 · *s* (seeds *s* = 1
-to 10), at a bit boundary, after the loop has locked and reached tracking
-gains. A +1% step makes the tracking loop slip about 19 bits per frame.
+We stepped the channel frequency at bit 24,000 + 97 · *s* (seeds *s* = 1
+to 10), after the loop had locked and reached tracking gains. The step
+changes the bit period at a bit boundary, as the frequency step of the
+channel notes does, but these runs modelled it in the study itself, before
+the channel model had the step. A +1% step makes the tracking loop slip about 19 bits per frame.
 
 .. list-table::
    :header-rows: 1

@@ -990,9 +990,9 @@ class ag_test_va_slip extends ag_test_va;
   localparam int Seeds = 4;
   localparam int StepBit = 12000;  // first scenario, later ones a quarter frame on each
   localparam int StepSpread = 483;
-  // Bits from the step to the fall of PHASE_LOCK. Provisional, until the
-  // timing notes state the bound of the lock detector.
-  localparam int SlipBound = 6000;
+  // Bits from the step to the fall of PHASE_LOCK, four frames (timing
+  // recovery notes, slip detection).
+  localparam int SlipBound = 7728;
   localparam int RelockBits = 8000;  // from the fall to both flags
   localparam int HoldBits = 4000;
   localparam int LateReach = 4000;  // watched past a bound, to report a late event
