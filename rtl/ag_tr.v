@@ -36,6 +36,7 @@ module ag_tr (
   localparam integer DWORD_W = AG_NLANE * D_W;
   localparam integer FRAC_BUS_W = AG_NLANE * 4;
   localparam integer PERR_W = 6;
+  localparam integer SCORE_W = 4;
   localparam integer RUN_W = 8;
   localparam integer TOL_W = 4;
   localparam integer TOTAL_W = 10;
@@ -54,6 +55,11 @@ module ag_tr (
   localparam integer TIME_LOCK_COUNT = 0;
   localparam integer TIME_UNLOCK_COUNT = 4;
   localparam integer TIME_MISS_COUNT = 8;
+  localparam integer TIME_SCORE_LOG2 = 12;
+  localparam integer TIME_SCORE_MIN = 16;
+  localparam integer TIME_UNLOCK_BLOCKS = 24;
+  localparam integer TIME_CLUSTER_MARGIN = 28;
+  localparam integer SCORE_MIN_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -65,8 +71,8 @@ module ag_tr (
   // Bits [23:16] of the loop gains belong to ag_cond.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AG_LOOP_GAIN_W-1:0] regs_loop_gain;
-  input wire [31:0] regs_lock_time;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [31:0] regs_lock_time;
   input wire [AG_NGRP-1:0] regs_commit_mask;
   input wire [AG_DCO_W-1:0] regs_dco_init;
   input wire [AG_DCO_W-1:0] regs_dco_min;
@@ -127,6 +133,7 @@ module ag_tr (
   wire                         tr_defect_s2;
   wire                         tr_valid_s3;
   wire signed [    PERR_W-1:0] tr_perr_s3;
+  wire signed [   SCORE_W-1:0] tr_score_s3;
   wire                         tr_defect_s3;
   wire                         tr_marker_s3;
 
@@ -145,6 +152,7 @@ module ag_tr (
       .tr_defect_s2  (tr_defect_s2),
       .tr_valid_s3   (tr_valid_s3),
       .tr_perr_s3    (tr_perr_s3),
+      .tr_score_s3   (tr_score_s3),
       .tr_defect_s3  (tr_defect_s3),
       .tr_marker_s3  (tr_marker_s3)
   );
@@ -158,39 +166,64 @@ module ag_tr (
   wire [ DIST_W-1:0] tr_narrow_pos_s3;
 
   ag_tr_runs u_runs_wide (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_enable     (regs_enable),
-      .tr_run_lo       (regs_lock_cfg[CFG_RUN_LO+:RUN_W]),
-      .tr_run_hi       (tr_cfg_run_hi),
-      .tr_valid_s2     (tr_valid_s2),
-      .tr_cross_s2     (tr_cross_s2),
-      .tr_frac_s2      (tr_frac_s2),
-      .tr_defect_s2    (tr_defect_s2),
-      .tr_cand_s3      (tr_wide_cand_s3),
-      .tr_cand_total_s3(tr_wide_total_s3),
-      .tr_cand_pos_s3  (tr_wide_pos_s3)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_enable      (regs_enable),
+      .tr_run_lo        (regs_lock_cfg[CFG_RUN_LO+:RUN_W]),
+      .tr_run_hi        (tr_cfg_run_hi),
+      .tr_cluster_margin(regs_lock_time[TIME_CLUSTER_MARGIN+:TOL_W]),
+      .tr_valid_s2      (tr_valid_s2),
+      .tr_cross_s2      (tr_cross_s2),
+      .tr_frac_s2       (tr_frac_s2),
+      .tr_defect_s2     (tr_defect_s2),
+      .tr_cand_s3       (tr_wide_cand_s3),
+      .tr_cand_total_s3 (tr_wide_total_s3),
+      .tr_cand_pos_s3   (tr_wide_pos_s3)
   );
 
   ag_tr_runs u_runs_narrow (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_enable     (regs_enable),
-      .tr_run_lo       (tr_narrow_lo),
-      .tr_run_hi       (tr_narrow_hi),
-      .tr_valid_s2     (tr_valid_s2),
-      .tr_cross_s2     (tr_cross_s2),
-      .tr_frac_s2      (tr_frac_s2),
-      .tr_defect_s2    (tr_defect_s2),
-      .tr_cand_s3      (tr_narrow_cand_s3),
-      .tr_cand_total_s3(tr_narrow_total_s3),
-      .tr_cand_pos_s3  (tr_narrow_pos_s3)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_enable      (regs_enable),
+      .tr_run_lo        (tr_narrow_lo),
+      .tr_run_hi        (tr_narrow_hi),
+      .tr_cluster_margin(regs_lock_time[TIME_CLUSTER_MARGIN+:TOL_W]),
+      .tr_valid_s2      (tr_valid_s2),
+      .tr_cross_s2      (tr_cross_s2),
+      .tr_frac_s2       (tr_frac_s2),
+      .tr_defect_s2     (tr_defect_s2),
+      .tr_cand_s3       (tr_narrow_cand_s3),
+      .tr_cand_total_s3 (tr_narrow_total_s3),
+      .tr_cand_pos_s3   (tr_narrow_pos_s3)
+  );
+
+  // PHASE SCORE BLOCKS
+  wire tr_score_restart;
+  wire tr_block_pass;
+  wire tr_block_fail;
+
+  ag_tr_score u_score (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_enable         (regs_enable),
+      .tr_cfg_score_log2   (regs_lock_time[TIME_SCORE_LOG2+:TOL_W]),
+      .tr_cfg_score_min    (regs_lock_time[TIME_SCORE_MIN+:SCORE_MIN_W]),
+      .tr_cfg_lock_count   (regs_lock_time[TIME_LOCK_COUNT+:TOL_W]),
+      .tr_cfg_unlock_blocks(regs_lock_time[TIME_UNLOCK_BLOCKS+:TOL_W]),
+      .tr_valid_s3         (tr_valid_s3),
+      .tr_score_s3         (tr_score_s3),
+      .tr_defect_s3        (tr_defect_s3),
+      .tr_score_restart    (tr_score_restart),
+      .tr_block_pass       (tr_block_pass),
+      .tr_block_fail       (tr_block_fail)
   );
 
   // SYNC SPACING AND LOCK
+  wire              tr_phase_acquired;
   wire              tr_phase_settled;
   wire              tr_event_s4;
   wire [SPAN_W-1:0] tr_event_err_s4;
+  wire              tr_freq_lost_s4;
 
   ag_tr_sync u_sync (
       .clk                (clk),
@@ -199,7 +232,6 @@ module ag_tr (
       .tr_cfg_total_tol   (regs_lock_cfg[CFG_TOTAL_TOL+:TOL_W]),
       .tr_cfg_phase_tol   (regs_lock_cfg[CFG_PHASE_TOL+:TOL_W]),
       .tr_cfg_fine_dead   (regs_lock_cfg[CFG_FINE_DEAD+:TOL_W]),
-      .tr_cfg_lock_count  (regs_lock_time[TIME_LOCK_COUNT+:TOL_W]),
       .tr_cfg_unlock_count(regs_lock_time[TIME_UNLOCK_COUNT+:TOL_W]),
       .tr_cfg_miss_count  (regs_lock_time[TIME_MISS_COUNT+:TOL_W]),
       .tr_valid_s3        (tr_valid_s3),
@@ -209,10 +241,15 @@ module ag_tr (
       .tr_narrow_cand_s3  (tr_narrow_cand_s3),
       .tr_narrow_total_s3 (tr_narrow_total_s3),
       .tr_narrow_pos_s3   (tr_narrow_pos_s3),
+      .tr_block_pass      (tr_block_pass),
+      .tr_block_fail      (tr_block_fail),
+      .tr_score_restart   (tr_score_restart),
       .tr_event_s4        (tr_event_s4),
       .tr_event_err_s4    (tr_event_err_s4),
+      .tr_freq_lost_s4    (tr_freq_lost_s4),
       .tr_freq_lock       (tr_freq_lock),
       .tr_phase_lock      (tr_phase_lock),
+      .tr_phase_acquired  (tr_phase_acquired),
       .tr_phase_settled   (tr_phase_settled),
       .tr_sync_miss       (tr_sync_miss)
   );
@@ -221,30 +258,31 @@ module ag_tr (
   ag_tr_loop #(
       .VARIANT(VARIANT)
   ) u_loop (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .regs_enable     (regs_enable),
-      .regs_loop_gain  (regs_loop_gain[4*AG_GAIN_W-1:0]),
-      .regs_commit_mask(regs_commit_mask),
-      .regs_dco_init   (regs_dco_init),
-      .regs_dco_min    (regs_dco_min),
-      .regs_dco_max    (regs_dco_max),
-      .regs_nco_init   (regs_nco_init),
-      .regs_nco_max    (regs_nco_max),
-      .tr_valid_s3     (tr_valid_s3),
-      .tr_perr_s3      (tr_perr_s3),
-      .tr_defect_s3    (tr_defect_s3),
-      .tr_marker_s3    (tr_marker_s3),
-      .tr_phase_lock   (tr_phase_lock),
-      .tr_phase_settled(tr_phase_settled),
-      .tr_event_s4     (tr_event_s4),
-      .tr_event_err_s4 (tr_event_err_s4),
-      .tr_dco_word     (tr_dco_word),
-      .tr_nco_step     (tr_nco_step),
-      .tr_nco_corr     (tr_nco_corr),
-      .tr_clamp_min    (tr_clamp_min),
-      .tr_clamp_max    (tr_clamp_max),
-      .tr_integ        (tr_integ)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_enable      (regs_enable),
+      .regs_loop_gain   (regs_loop_gain[4*AG_GAIN_W-1:0]),
+      .regs_commit_mask (regs_commit_mask),
+      .regs_dco_init    (regs_dco_init),
+      .regs_dco_min     (regs_dco_min),
+      .regs_dco_max     (regs_dco_max),
+      .regs_nco_init    (regs_nco_init),
+      .regs_nco_max     (regs_nco_max),
+      .tr_valid_s3      (tr_valid_s3),
+      .tr_perr_s3       (tr_perr_s3),
+      .tr_defect_s3     (tr_defect_s3),
+      .tr_marker_s3     (tr_marker_s3),
+      .tr_phase_acquired(tr_phase_acquired),
+      .tr_phase_settled (tr_phase_settled),
+      .tr_event_s4      (tr_event_s4),
+      .tr_event_err_s4  (tr_event_err_s4),
+      .tr_freq_lost_s4  (tr_freq_lost_s4),
+      .tr_dco_word      (tr_dco_word),
+      .tr_nco_step      (tr_nco_step),
+      .tr_nco_corr      (tr_nco_corr),
+      .tr_clamp_min     (tr_clamp_min),
+      .tr_clamp_max     (tr_clamp_max),
+      .tr_integ         (tr_integ)
   );
 
 endmodule

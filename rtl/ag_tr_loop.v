@@ -14,10 +14,11 @@ module ag_tr_loop (
     tr_perr_s3,
     tr_defect_s3,
     tr_marker_s3,
-    tr_phase_lock,
+    tr_phase_acquired,
     tr_phase_settled,
     tr_event_s4,
     tr_event_err_s4,
+    tr_freq_lost_s4,
     tr_dco_word,
     tr_nco_step,
     tr_nco_corr,
@@ -58,10 +59,11 @@ module ag_tr_loop (
   input wire [PERR_W-1:0] tr_perr_s3;
   input wire tr_defect_s3;
   input wire tr_marker_s3;
-  input wire tr_phase_lock;
+  input wire tr_phase_acquired;
   input wire tr_phase_settled;
   input wire tr_event_s4;
   input wire [SPAN_W-1:0] tr_event_err_s4;
+  input wire tr_freq_lost_s4;
   output reg [AG_DCO_W-1:0] tr_dco_word;
   output wire [AG_NCO_W-1:0] tr_nco_step;
   output wire [AG_NCO_W-1:0] tr_nco_corr;
@@ -91,9 +93,9 @@ module ag_tr_loop (
   assign tr_kp_mid_s3 = (tr_kp_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_kp_trk_s3 : tr_kp_trk_s3 - 1'b1;
   assign tr_ki_mid_s3 = (tr_ki_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_ki_trk_s3 : tr_ki_trk_s3 - 1'b1;
 
-  assign tr_kp_s3 = !tr_phase_lock ? tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W]
+  assign tr_kp_s3 = !tr_phase_acquired ? tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W]
       : tr_phase_settled ? tr_kp_trk_s3 : tr_kp_mid_s3;
-  assign tr_ki_s3 = !tr_phase_lock ? tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W]
+  assign tr_ki_s3 = !tr_phase_acquired ? tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W]
       : tr_phase_settled ? tr_ki_trk_s3 : tr_ki_mid_s3;
 
   // PROPORTIONAL AND INTEGRAL TERMS
@@ -257,10 +259,18 @@ module ag_tr_loop (
           tr_corr_q    <= tr_corr_next[AG_NCO_W-1:0];
           tr_clamp_min <= tr_raw_low;
           tr_clamp_max <= tr_raw_high;
-          if (!tr_defect_s4) tr_intg_q <= tr_intg_next;
-          tr_q0_q        <= tr_q0_next;
-          tr_q1_q        <= tr_q1_next;
-          tr_q2_q        <= tr_q2_next;
+          if (tr_freq_lost_s4) begin
+            // Lost frequency lock, acquisition starts again from the start value
+            tr_intg_q <= tr_intg_init;
+            tr_q0_q   <= {CORR_W{1'b0}};
+            tr_q1_q   <= {CORR_W{1'b0}};
+            tr_q2_q   <= {ACC_W{1'b0}};
+          end else begin
+            if (!tr_defect_s4) tr_intg_q <= tr_intg_next;
+            tr_q0_q <= tr_q0_next;
+            tr_q1_q <= tr_q1_next;
+            tr_q2_q <= tr_q2_next;
+          end
           tr_rate_q      <= tr_rate_next_q;
           tr_rate_next_q <= tr_intg_q[INT_W-1:FRAC_BITS];
         end else begin
@@ -348,10 +358,18 @@ module ag_tr_loop (
               : tr_raw_high ? regs_dco_max : tr_raw_code[AG_DCO_W-1:0];
           tr_clamp_min <= tr_raw_low;
           tr_clamp_max <= tr_raw_high;
-          if (!tr_defect_s4) tr_intg_q <= tr_intg_next;
-          tr_q0_q        <= tr_q0_next;
-          tr_q1_q        <= tr_q1_next;
-          tr_q2_q        <= tr_q2_next;
+          if (tr_freq_lost_s4) begin
+            // Lost frequency lock, acquisition starts again from the start value
+            tr_intg_q <= tr_intg_init;
+            tr_q0_q   <= {CORR_W{1'b0}};
+            tr_q1_q   <= {CORR_W{1'b0}};
+            tr_q2_q   <= {ACC_W{1'b0}};
+          end else begin
+            if (!tr_defect_s4) tr_intg_q <= tr_intg_next;
+            tr_q0_q <= tr_q0_next;
+            tr_q1_q <= tr_q1_next;
+            tr_q2_q <= tr_q2_next;
+          end
           tr_rate_q      <= tr_rate_next_q;
           tr_rate_next_q <= RATE_BASE + {1'b0, tr_intg_q[INT_W-1:FRAC_BITS]};
         end else begin

@@ -14,6 +14,7 @@ module ag_tr_phase (
     tr_defect_s2,
     tr_valid_s3,
     tr_perr_s3,
+    tr_score_s3,
     tr_defect_s3,
     tr_marker_s3
 );
@@ -27,8 +28,13 @@ module ag_tr_phase (
   localparam integer FRAC_W = 4;  // crossing fraction 0 to 8, eighths
   localparam integer FRAC_BUS_W = AG_NLANE * FRAC_W;
   localparam integer PERR_W = 6;  // word phase error -16 to 16, eighths
+  localparam integer SCORE_W = 4;  // word score -4 to 4
   localparam integer ROWS = 8;
   localparam [FRAC_W-1:0] FRAC_HALF = 4'd4;
+  localparam [FRAC_W-1:0] FRAC_NEAR_LO = 4'd3;  // |e| <= 1 scores +1
+  localparam [FRAC_W-1:0] FRAC_NEAR_HI = 4'd5;
+  localparam [FRAC_W-1:0] FRAC_FAR_LO = 4'd1;  // |e| >= 3 scores -1
+  localparam [FRAC_W-1:0] FRAC_FAR_HI = 4'd7;
 
   input wire clk;
   input wire rst_n;
@@ -44,6 +50,7 @@ module ag_tr_phase (
   output reg tr_defect_s2;
   output reg tr_valid_s3;
   output reg signed [PERR_W-1:0] tr_perr_s3;
+  output reg signed [SCORE_W-1:0] tr_score_s3;
   output reg tr_defect_s3;
   output reg tr_marker_s3;
 
@@ -92,21 +99,34 @@ module ag_tr_phase (
     end
   endgenerate
 
-  // WORD ERROR
-  wire signed [PERR_W-1:0] tr_perr_s2;
-  wire signed [PERR_W-1:0] tr_lane_err_s2[0:AG_NLANE-1];
+  // WORD ERROR AND SCORE
+  wire signed [ PERR_W-1:0] tr_perr_s2;
+  wire signed [ PERR_W-1:0] tr_lane_err_s2  [0:AG_NLANE-1];
+  wire signed [SCORE_W-1:0] tr_score_s2;
+  wire signed [SCORE_W-1:0] tr_lane_score_s2[0:AG_NLANE-1];
 
   generate
     for (pair = 0; pair < AG_NLANE; pair = pair + 1) begin : g_err
+      wire [FRAC_W-1:0] frac;
       wire [PERR_W-1:0] frac_wide;
+      wire              near;
+      wire              far;
 
-      assign frac_wide = {2'b00, tr_frac_s2[pair*FRAC_W+:FRAC_W]};
+      assign frac = tr_frac_s2[pair*FRAC_W+:FRAC_W];
+      assign frac_wide = {2'b00, frac};
       assign tr_lane_err_s2[pair] = tr_cross_s2[pair] ? ({2'b00, FRAC_HALF} - frac_wide)
           : {PERR_W{1'b0}};
+
+      assign near = (frac >= FRAC_NEAR_LO) && (frac <= FRAC_NEAR_HI);
+      assign far = (frac <= FRAC_FAR_LO) || (frac >= FRAC_FAR_HI);
+      assign tr_lane_score_s2[pair] = !tr_cross_s2[pair] ? {SCORE_W{1'b0}}
+          : near ? 4'sd1 : far ? -4'sd1 : {SCORE_W{1'b0}};
     end
   endgenerate
 
   assign tr_perr_s2 = tr_lane_err_s2[0] + tr_lane_err_s2[1] + tr_lane_err_s2[2] + tr_lane_err_s2[3];
+  assign tr_score_s2 = tr_lane_score_s2[0] + tr_lane_score_s2[1] + tr_lane_score_s2[2]
+      + tr_lane_score_s2[3];
 
   // STAGES 2 AND 3
   always @(posedge clk or negedge rst_n) begin
@@ -118,6 +138,7 @@ module ag_tr_phase (
       tr_marker_s2 <= 1'b0;
       tr_valid_s3  <= 1'b0;
       tr_perr_s3   <= {PERR_W{1'b0}};
+      tr_score_s3  <= {SCORE_W{1'b0}};
       tr_defect_s3 <= 1'b0;
       tr_marker_s3 <= 1'b0;
     end else if (!regs_enable) begin
@@ -128,6 +149,7 @@ module ag_tr_phase (
       tr_marker_s2 <= 1'b0;
       tr_valid_s3  <= 1'b0;
       tr_perr_s3   <= {PERR_W{1'b0}};
+      tr_score_s3  <= {SCORE_W{1'b0}};
       tr_defect_s3 <= 1'b0;
       tr_marker_s3 <= 1'b0;
     end else begin
@@ -141,6 +163,7 @@ module ag_tr_phase (
       tr_valid_s3 <= tr_valid_s2;
       if (tr_valid_s2) begin
         tr_perr_s3   <= tr_defect_s2 ? {PERR_W{1'b0}} : tr_perr_s2;
+        tr_score_s3  <= tr_defect_s2 ? {SCORE_W{1'b0}} : tr_score_s2;
         tr_defect_s3 <= tr_defect_s2;
         tr_marker_s3 <= tr_marker_s2;
       end

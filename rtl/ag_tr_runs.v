@@ -5,6 +5,7 @@ module ag_tr_runs (
     regs_enable,
     tr_run_lo,
     tr_run_hi,
+    tr_cluster_margin,
     tr_valid_s2,
     tr_cross_s2,
     tr_frac_s2,
@@ -23,6 +24,8 @@ module ag_tr_runs (
   localparam integer LEN_W = 10;  // signed run length
   localparam integer TOTAL_W = 10;
   localparam integer DIST_W = 10;  // candidate distance, saturates
+  localparam integer MARGIN_W = 4;
+  localparam integer LIMIT_W = TOTAL_W + 1;  // signed, first run less the margin
   localparam [RUN_W-1:0] AGE_MAX = 8'd255;
   localparam [DIST_W-1:0] DIST_MAX = 10'd1023;
   localparam [DIST_W-1:0] WORD_EIGHTHS = 10'd32;
@@ -32,6 +35,7 @@ module ag_tr_runs (
   input wire regs_enable;
   input wire [RUN_W-1:0] tr_run_lo;
   input wire [RUN_W-1:0] tr_run_hi;
+  input wire [MARGIN_W-1:0] tr_cluster_margin;
   input wire tr_valid_s2;
   input wire [AG_NLANE-1:0] tr_cross_s2;
   input wire [FRAC_BUS_W-1:0] tr_frac_s2;
@@ -106,21 +110,38 @@ module ag_tr_runs (
   assign tr_len_sat = (tr_len > $signed({2'b00, AGE_MAX})) ? AGE_MAX : tr_len[RUN_W-1:0];
   assign tr_age_next = 8'd32 - {{(RUN_W - POS_W) {tr_last_pos[POS_W-1]}}, tr_last_pos};
 
+  // CLUSTER OF THREE QUALIFYING RUNS
+  // The first run of the waiting pair is ptotal - prevlen. Its margin is
+  // taken off ahead of the run length, so only a compare follows the adder.
+  wire signed [LIMIT_W-1:0] tr_first_run;
+  wire signed [LIMIT_W-1:0] tr_keep_limit;
+  wire signed [LIMIT_W-1:0] tr_len_wide;
+  wire                      tr_keep;
+
+  assign tr_first_run = {1'b0, tr_ptotal_q} - {3'b000, tr_prevlen_q};
+  assign tr_keep_limit = tr_first_run - {7'd0, tr_cluster_margin};
+  assign tr_len_wide = {tr_len[LEN_W-1], tr_len};
+  assign tr_keep = tr_pend_q && tr_ok && (tr_len_wide < tr_keep_limit);
+
   // CANDIDATES
-  wire [ DIST_W-1:0] tr_ppos_inc;
-  wire [ DIST_W-1:0] tr_here_pos;
-  wire [TOTAL_W-1:0] tr_here_total;
-  wire               tr_pend_accept;
-  wire               tr_here_pair;
-  wire               tr_here_accept;
+  // The reference point is (c0 + 2*c1 + c2) / 4 of the three crossings.
+  wire        [ DIST_W-1:0] tr_ppos_inc;
+  wire signed [  LEN_W-1:0] tr_len_diff;
+  wire signed [  LEN_W-1:0] tr_here_pos;
+  wire        [TOTAL_W-1:0] tr_here_total;
+  wire                      tr_len_within;
+  wire                      tr_pend_accept;
+  wire                      tr_here_pair;
+  wire                      tr_here_accept;
 
   assign tr_ppos_inc = (tr_ppos_q > DIST_MAX - WORD_EIGHTHS) ? DIST_MAX : tr_ppos_q + WORD_EIGHTHS;
-  assign tr_here_pos = {2'b00, tr_age_q} + WORD_EIGHTHS;
+  assign tr_len_diff = tr_len - $signed({2'b00, tr_prevlen_q});
+  assign tr_here_pos = $signed({2'b00, tr_age_q}) + $signed(WORD_EIGHTHS) - (tr_len_diff >>> 2);
   assign tr_here_total = {2'b00, tr_prevlen_q} + tr_len[TOTAL_W-1:0];
-  assign tr_pend_accept = !tr_defect_s2 && tr_any && tr_pend_q && !tr_ok && (tr_len <= $signed(
-      {2'b00, tr_run_hi}
-  ));
-  assign tr_here_pair = !tr_defect_s2 && tr_any && tr_prev9_q && tr_ok;
+  assign tr_len_within = tr_len <= $signed({2'b00, tr_run_hi});
+  assign tr_pend_accept = !tr_defect_s2 && tr_any && tr_pend_q &&
+      ((!tr_ok && tr_len_within) || tr_keep);
+  assign tr_here_pair = !tr_defect_s2 && tr_any && tr_prev9_q && tr_ok && !tr_keep;
   assign tr_here_accept = tr_here_pair && tr_several;
 
   // STAGE 3
@@ -148,7 +169,7 @@ module ag_tr_runs (
     end else if (tr_valid_s2) begin
       tr_cand_s3       <= tr_pend_accept || tr_here_accept;
       tr_cand_total_s3 <= tr_pend_accept ? tr_ptotal_q : tr_here_total;
-      tr_cand_pos_s3   <= tr_pend_accept ? tr_ppos_inc : tr_here_pos;
+      tr_cand_pos_s3   <= tr_pend_accept ? tr_ppos_inc : tr_here_pos[DIST_W-1:0];
 
       if (tr_defect_s2) begin
         tr_age_q   <= AGE_MAX;
@@ -160,12 +181,12 @@ module ag_tr_runs (
         tr_ppos_q <= tr_ppos_inc;
       end else begin
         tr_age_q     <= tr_age_next;
-        tr_prev9_q   <= tr_ok && !tr_several;
+        tr_prev9_q   <= tr_ok && !tr_several && !tr_keep;
         tr_prevlen_q <= tr_len_sat;
         if (tr_here_pair && !tr_several) begin
           tr_pend_q   <= 1'b1;
           tr_ptotal_q <= tr_here_total;
-          tr_ppos_q   <= tr_here_pos;
+          tr_ppos_q   <= tr_here_pos[DIST_W-1:0];
         end else begin
           tr_pend_q <= 1'b0;
           tr_ppos_q <= tr_ppos_inc;

@@ -2,7 +2,8 @@
 module ag_tr_chk #(
     parameter int DCO_W = 14,
     parameter int INT_W = 30,
-    parameter int FRAC_BITS = 16
+    parameter int FRAC_BITS = 16,
+    parameter int TIME_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,8 +19,30 @@ module ag_tr_chk #(
     input logic tr_valid_s3,
     input logic tr_valid_s4,
     input logic tr_defect_s4,
+    input logic tr_freq_lost_s4,
     input logic [INT_W-1:0] tr_intg_q,
-    input logic tr_sync_miss
+    input logic tr_sync_miss,
+    input logic [31:0] regs_lock_time,
+    input logic [3:0] tr_score_s3,
+    input logic [7:0] tr_block_word,
+    input logic signed [11:0] tr_block_sum,
+    input logic [3:0] tr_block_passes,
+    input logic [3:0] tr_block_fails,
+    input logic tr_block_pass,
+    input logic tr_block_fail,
+    input logic tr_score_restart,
+    input logic tr_event_s4,
+    input logic tr_slip,
+    input logic tr_second,
+    input logic tr_held,
+    input logic [2:0] tr_frac,
+    input logic [3:0] tr_good,
+    input logic [3:0] tr_bad,
+    input logic tr_phase_acquired,
+    input logic tr_phase_settled,
+    input logic signed [TIME_W-1:0] tr_time,
+    input logic tr_narrow_keep,
+    input logic tr_wide_keep
 );
 
   // The state before the first reset is random, so checking starts after it.
@@ -43,6 +66,7 @@ module ag_tr_chk #(
   logic active_q;
   logic step_q;
   logic step_defect_q;
+  logic step_lost_q;
   logic word_q;
 
   assign loop_step = regs_enable && tr_valid_s4;
@@ -54,12 +78,14 @@ module ag_tr_chk #(
       active_q      <= 1'b0;
       step_q        <= 1'b0;
       step_defect_q <= 1'b0;
+      step_lost_q   <= 1'b0;
       word_q        <= 1'b0;
     end else begin
       disabled_q    <= active && !regs_enable;
       active_q      <= active;
       step_q        <= active && loop_step;
-      step_defect_q <= active && loop_step && tr_defect_s4;
+      step_defect_q <= active && loop_step && tr_defect_s4 && !tr_freq_lost_s4;
+      step_lost_q   <= active && loop_step && tr_freq_lost_s4;
       word_q        <= active && regs_enable && tr_valid_s3;
     end
   end
@@ -73,7 +99,8 @@ module ag_tr_chk #(
       intg_stepped <= 1'b0;
     end else begin
       if (loop_step) stepped <= 1'b1;
-      if (loop_step && !tr_defect_s4) intg_stepped <= 1'b1;
+      if (loop_step && tr_freq_lost_s4) intg_stepped <= 1'b0;
+      else if (loop_step && !tr_defect_s4) intg_stepped <= 1'b1;
     end
   end
 
@@ -104,6 +131,12 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active) step_defect_q && regs_enable |-> $stable(
       tr_intg_q
   ));
+
+  ap_integrator_restarts_on_lost_lock :
+  assert property (@(posedge clk) disable iff (!active)
+      step_lost_q && regs_enable |-> tr_intg_q == {$past(
+      regs_dco_init
+  ), {FRAC_BITS{1'b0}}});
 
   ap_integrator_changes_on_step :
   assert property (@(posedge clk) disable iff (!active) active_q && $changed(
@@ -140,6 +173,102 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active)
       disabled_q |-> !tr_freq_lock && !tr_phase_lock && !tr_clamp_min && !tr_clamp_max);
 
+  // PHASE SCORE
+  localparam int TimeLow = -16488;  // tsync + 32 - adj, tsync -16480 to 17311, adj -40 to 40
+  localparam int TimeHigh = 17383;
+
+  logic [8:0] block_words;
+  logic lock_word_q;
+  logic block_pass_q;
+  logic block_fail_q;
+  logic slip_q;
+  logic flock_before_q;
+
+  assign block_words = (regs_lock_time[15:12] >= 4'd8) ? 9'd256 : 9'd128;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_word_q    <= 1'b0;
+      block_pass_q   <= 1'b0;
+      block_fail_q   <= 1'b0;
+      slip_q         <= 1'b0;
+      flock_before_q <= 1'b0;
+    end else begin
+      lock_word_q    <= active && regs_enable && tr_valid_s3;
+      block_pass_q   <= tr_block_pass;
+      block_fail_q   <= tr_block_fail;
+      slip_q         <= tr_slip;
+      flock_before_q <= tr_freq_lock;
+    end
+  end
+
+  ap_word_score_range :
+  assert property (@(posedge clk) disable iff (!active) regs_enable && tr_valid_s3 |-> ($signed(
+      tr_score_s3
+  ) >= -4) && ($signed(
+      tr_score_s3
+  ) <= 4));
+
+  ap_block_word_range :
+  assert property (@(posedge clk) disable iff (!active) {1'b0, tr_block_word} < block_words);
+
+  ap_block_sum_range :
+  assert property (@(posedge clk) disable iff (!active) (tr_block_sum <= 4 * $signed(
+      {4'd0, tr_block_word}
+  )) && (tr_block_sum >= -4 * $signed(
+      {4'd0, tr_block_word}
+  )));
+
+  ap_block_decision_exclusive :
+  assert property (@(posedge clk) disable iff (!active) !(tr_block_pass && tr_block_fail));
+
+  ap_block_restart :
+  assert property (@(posedge clk) disable iff (!active) lock_word_q && $past(
+      tr_score_restart
+  ) |-> tr_block_word == 0 && tr_block_sum == 0 && tr_block_passes == 0 && tr_block_fails == 0);
+
+  ap_event_restarts_block :
+  assert property (@(posedge clk) disable iff (!active) tr_event_s4 |-> tr_block_word == 0);
+
+  // PHASE LOCK
+  ap_phase_lock_rises_on_block :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      tr_phase_lock
+  ) |-> lock_word_q && block_pass_q && flock_before_q);
+
+  ap_phase_lock_falls_with_cause :
+  assert property (@(posedge clk) disable iff (!active) active_q && $fell(
+      tr_phase_lock
+  ) |-> disabled_q || (lock_word_q && (block_fail_q || slip_q || !tr_freq_lock)));
+
+  ap_held_needs_phase_lock :
+  assert property (@(posedge clk) disable iff (!active) tr_held |-> tr_phase_lock);
+
+  ap_good_needs_held :
+  assert property (@(posedge clk) disable iff (!active) tr_good != 0 |-> tr_held);
+
+  ap_cleared_without_phase_lock :
+  assert property (@(posedge clk) disable iff (!active)
+      !tr_phase_lock |-> !tr_held && tr_frac == 0 && tr_good == 0 && tr_bad == 0);
+
+  ap_gear_settled_needs_acquired :
+  assert property (@(posedge clk) disable iff (!active) tr_phase_settled |-> tr_phase_acquired);
+
+  ap_gear_acquired_needs_phase_lock :
+  assert property (@(posedge clk) disable iff (!active) tr_phase_acquired |-> tr_phase_lock);
+
+  ap_no_fine_event_in_phase_lock :
+  assert property (@(posedge clk) disable iff (!active) lock_word_q && tr_event_s4 |-> !$past(
+      tr_phase_lock
+  ) || block_fail_q);
+
+  ap_two_frames_before_freq_lock :
+  assert property (@(posedge clk) disable iff (!active) tr_second |-> !tr_freq_lock);
+
+  ap_sync_time_range :
+  assert property (@(posedge clk) disable iff (!active)
+      (tr_time >= TimeLow) && (tr_time <= TimeHigh));
+
   // FLYWHEEL MISS
   ap_sync_miss_on_word :
   assert property (@(posedge clk) disable iff (!active) tr_sync_miss |-> word_q && $past(
@@ -161,6 +290,25 @@ module ag_tr_chk #(
 
   cp_lock_lost :
   cover property (@(posedge clk) disable iff (!active) regs_enable && $fell(tr_freq_lock));
+
+  cp_block_pass :
+  cover property (@(posedge clk) disable iff (!active) regs_enable && tr_block_pass);
+
+  cp_block_fail :
+  cover property (@(posedge clk) disable iff (!active) regs_enable && tr_block_fail);
+
+  cp_slip :
+  cover property (@(posedge clk) disable iff (!active) regs_enable && tr_valid_s3 && tr_slip);
+
+  cp_held :
+  cover property (@(posedge clk) disable iff (!active) $rose(tr_held));
+
+  cp_tracking_gains :
+  cover property (@(posedge clk) disable iff (!active) $rose(tr_phase_settled));
+
+  cp_cluster_kept :
+  cover property (@(posedge clk) disable iff (!active)
+      regs_enable && (tr_narrow_keep || tr_wide_keep));
 
   cp_clamp_min :
   cover property (@(posedge clk) disable iff (!active) tr_clamp_min);

@@ -1,0 +1,123 @@
+// Phase score blocks of the lock detector.
+module ag_tr_score (
+    clk,
+    rst_n,
+    regs_enable,
+    tr_cfg_score_log2,
+    tr_cfg_score_min,
+    tr_cfg_lock_count,
+    tr_cfg_unlock_blocks,
+    tr_valid_s3,
+    tr_score_s3,
+    tr_defect_s3,
+    tr_score_restart,
+    tr_block_pass,
+    tr_block_fail
+);
+
+  localparam integer COUNT_W = 4;
+  localparam integer SCORE_W = 4;  // word score -4 to 4
+  localparam integer MIN_W = 8;
+  localparam integer WORD_W = 8;  // words of a block before the current one, 0 to 255
+  localparam integer SUM_W = 12;  // block score -1024 to 1024
+  localparam integer SHORT_BITS = 7;  // 128-word block
+  localparam [COUNT_W-1:0] COUNT_MAX = 4'd15;
+  localparam [COUNT_W-1:0] COUNT_ONE = 4'd1;
+  localparam [COUNT_W-1:0] LONG_LOG2 = 4'd8;
+  localparam [MIN_W-1:0] MIN_ONE = 8'd1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire regs_enable;
+  input wire [COUNT_W-1:0] tr_cfg_score_log2;
+  input wire [MIN_W-1:0] tr_cfg_score_min;
+  input wire [COUNT_W-1:0] tr_cfg_lock_count;
+  input wire [COUNT_W-1:0] tr_cfg_unlock_blocks;
+  input wire tr_valid_s3;
+  input wire [SCORE_W-1:0] tr_score_s3;  // signed
+  input wire tr_defect_s3;
+  input wire tr_score_restart;
+  output wire tr_block_pass;
+  output wire tr_block_fail;
+
+  // SETTINGS
+  wire               tr_long_block;
+  wire [  MIN_W-1:0] tr_score_min;
+  wire [COUNT_W-1:0] tr_lock_count;
+  wire [COUNT_W-1:0] tr_unlock_blocks;
+
+  assign tr_long_block = tr_cfg_score_log2 >= LONG_LOG2;
+  assign tr_score_min = (tr_cfg_score_min == {MIN_W{1'b0}}) ? MIN_ONE : tr_cfg_score_min;
+  assign tr_lock_count = (tr_cfg_lock_count == 4'd0) ? COUNT_ONE : tr_cfg_lock_count;
+  assign tr_unlock_blocks = (tr_cfg_unlock_blocks == 4'd0) ? COUNT_ONE : tr_cfg_unlock_blocks;
+
+  // STATE
+  reg         [ WORD_W-1:0] tr_bword_q;
+  reg signed  [  SUM_W-1:0] tr_bsum_q;
+  reg                       tr_bdef_q;
+  reg         [COUNT_W-1:0] tr_passes_q;
+  reg         [COUNT_W-1:0] tr_fails_q;
+
+  // BLOCK SUM
+  wire signed [  SUM_W-1:0] tr_bsum_new;
+  wire                      tr_bdef_new;
+  wire                      tr_block_end;
+  wire                      tr_pass;
+  wire                      tr_fail;
+
+  assign tr_bsum_new = tr_bsum_q + {{(SUM_W - SCORE_W) {tr_score_s3[SCORE_W-1]}}, tr_score_s3};
+  assign tr_bdef_new = tr_bdef_q || tr_defect_s3;
+  assign tr_block_end = (&tr_bword_q[SHORT_BITS-1:0]) && (!tr_long_block || tr_bword_q[WORD_W-1]);
+  assign tr_pass = tr_bsum_new >= $signed({{(SUM_W - MIN_W) {1'b0}}, tr_score_min});
+  assign tr_fail = tr_bsum_new[SUM_W-1];
+
+  // BLOCKS IN A ROW
+  wire [COUNT_W-1:0] tr_passes_inc;
+  wire [COUNT_W-1:0] tr_fails_inc;
+  wire               tr_judged;
+
+  assign tr_passes_inc = (tr_passes_q == COUNT_MAX) ? COUNT_MAX : tr_passes_q + 4'd1;
+  assign tr_fails_inc = (tr_fails_q == COUNT_MAX) ? COUNT_MAX : tr_fails_q + 4'd1;
+  assign tr_judged = tr_valid_s3 && tr_block_end && !tr_bdef_new;
+
+  assign tr_block_pass = tr_judged && tr_pass && (tr_passes_inc >= tr_lock_count);
+  assign tr_block_fail = tr_judged && tr_fail && (tr_fails_inc >= tr_unlock_blocks);
+
+  // STAGE 4
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_bword_q  <= {WORD_W{1'b0}};
+      tr_bsum_q   <= {SUM_W{1'b0}};
+      tr_bdef_q   <= 1'b0;
+      tr_passes_q <= {COUNT_W{1'b0}};
+      tr_fails_q  <= {COUNT_W{1'b0}};
+    end else if (!regs_enable) begin
+      tr_bword_q  <= {WORD_W{1'b0}};
+      tr_bsum_q   <= {SUM_W{1'b0}};
+      tr_bdef_q   <= 1'b0;
+      tr_passes_q <= {COUNT_W{1'b0}};
+      tr_fails_q  <= {COUNT_W{1'b0}};
+    end else if (tr_valid_s3) begin
+      if (tr_score_restart) begin
+        tr_bword_q  <= {WORD_W{1'b0}};
+        tr_bsum_q   <= {SUM_W{1'b0}};
+        tr_bdef_q   <= 1'b0;
+        tr_passes_q <= {COUNT_W{1'b0}};
+        tr_fails_q  <= {COUNT_W{1'b0}};
+      end else if (tr_block_end) begin
+        tr_bword_q <= {WORD_W{1'b0}};
+        tr_bsum_q  <= {SUM_W{1'b0}};
+        tr_bdef_q  <= 1'b0;
+        if (!tr_bdef_new) begin
+          tr_passes_q <= tr_pass ? tr_passes_inc : {COUNT_W{1'b0}};
+          tr_fails_q  <= tr_fail ? tr_fails_inc : {COUNT_W{1'b0}};
+        end
+      end else begin
+        tr_bword_q <= tr_bword_q + 8'd1;
+        tr_bsum_q  <= tr_bsum_new;
+        tr_bdef_q  <= tr_bdef_new;
+      end
+    end
+  end
+
+endmodule
