@@ -99,6 +99,7 @@ module ag_tr_sync (
   reg        [  ALT_W-1:0] tr_alt_pos_q;
   reg                      tr_second_q;
   reg                      tr_held_q;
+  reg                      tr_strike_q;  // one wide span seen before the reference is held
   reg        [ FRAC_W-1:0] tr_frac_q;
 
   // Gears from the good syncs before the word, which are zero without phase lock
@@ -145,14 +146,21 @@ module ag_tr_sync (
   // FINE EVENT
   wire signed [TIME_W-1:0] tr_err;
   wire signed [TIME_W-1:0] tr_dead_wide;
+  wire                     tr_halve;
   wire                     tr_event_span;
+  wire                     tr_span_wide;
+  wire                     tr_strike_event;
   wire                     tr_event;
   wire signed [ ADJ_W-1:0] tr_adj;
 
-  assign tr_err = tr_second_q ? (tr_span >>> 1) : tr_span;
+  assign tr_halve = tr_second_q || (tr_plock_block && tr_strike_q);
+  assign tr_err = tr_halve ? (tr_span >>> 1) : tr_span;
   assign tr_dead_wide = $signed({{(TIME_W - 6) {1'b0}}, tr_fine_dead});
   assign tr_event_span = (tr_err > tr_dead_wide) || (tr_err < -tr_dead_wide);
-  assign tr_event = tr_confirm && !tr_plock_block && tr_event_span;
+  assign tr_span_wide = (tr_span > tr_dead_wide) || (tr_span < -tr_dead_wide);
+  assign tr_strike_event = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
+      tr_span_wide;
+  assign tr_event = (tr_confirm && !tr_plock_block && tr_event_span) || tr_strike_event;
   assign tr_adj = tr_event ? tr_err[ADJ_W+4:5] + {{2{tr_err[TIME_W-1]}}, tr_err[ADJ_W+4:7]}
       : {ADJ_W{1'b0}};
 
@@ -206,6 +214,7 @@ module ag_tr_sync (
   reg                       tr_alt_ok_next;
   reg                       tr_second_next;
   reg                       tr_held_next;
+  reg                       tr_strike_next;
   reg         [ FRAC_W-1:0] tr_frac_next;
 
   assign tr_time_ref = tr_pos - FRAME_LESS_WORD;
@@ -221,6 +230,7 @@ module ag_tr_sync (
     tr_alt_ok_next = tr_alt_ok_q;
     tr_second_next = tr_second_q;
     tr_held_next = tr_held_q;
+    tr_strike_next = tr_strike_q;
     tr_frac_next = tr_frac_q;
 
     if (!tr_refok_q) begin
@@ -237,11 +247,22 @@ module ag_tr_sync (
         tr_second_next = 1'b0;
       end else if (!tr_held_q) begin
         // First sync in phase lock, the reference is placed on it
-        tr_time_next = tr_time_ref;
         tr_frac_next = {FRAC_W{1'b0}};
-        if (!tr_event_span) begin
-          tr_held_next = 1'b1;
-          tr_good_next = 4'd1;
+        if (!tr_span_wide) begin
+          tr_time_next   = tr_time_ref;
+          tr_held_next   = 1'b1;
+          tr_good_next   = 4'd1;
+          tr_strike_next = 1'b0;
+        end else if (!tr_strike_q) begin
+          // One wide span can be a sync shifted by a 9T run, so the
+          // reference runs on.
+          tr_time_next   = tr_time_q - FRAME_LESS_WORD;
+          tr_strike_next = 1'b1;
+        end else begin
+          // A second one means that the score passed on a slipping loop,
+          // and the two-frame span is a frequency error.
+          tr_time_next  = tr_time_ref - {{(TIME_W - ADJ_W) {tr_adj[ADJ_W-1]}}, tr_adj};
+          tr_plock_next = 1'b0;
         end
       end else begin
         tr_time_next = tr_time_held;
@@ -287,9 +308,10 @@ module ag_tr_sync (
     if (!tr_flock_next) tr_plock_next = 1'b0;
     if (!tr_plock_next) begin
       tr_held_next = 1'b0;
+      tr_strike_next = 1'b0;
       tr_frac_next = {FRAC_W{1'b0}};
       tr_good_next = {COUNT_W{1'b0}};
-      tr_bad_next  = {COUNT_W{1'b0}};
+      tr_bad_next = {COUNT_W{1'b0}};
     end
     if (tr_alt_take) tr_alt_ok_next = 1'b1;
     if (!tr_refok_next) begin
@@ -313,6 +335,7 @@ module ag_tr_sync (
       tr_alt_pos_q    <= {ALT_W{1'b0}};
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
+      tr_strike_q     <= 1'b0;
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
       tr_phase_lock   <= 1'b0;
@@ -329,6 +352,7 @@ module ag_tr_sync (
       tr_alt_pos_q    <= {ALT_W{1'b0}};
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
+      tr_strike_q     <= 1'b0;
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
       tr_phase_lock   <= 1'b0;
@@ -344,6 +368,7 @@ module ag_tr_sync (
       tr_alt_ok_q <= tr_alt_ok_next;
       tr_second_q <= tr_second_next;
       tr_held_q <= tr_held_next;
+      tr_strike_q <= tr_strike_next;
       tr_frac_q <= tr_frac_next;
       tr_alt_pos_q <= tr_alt_take ? {{(ALT_W - DIST_W) {1'b0}}, tr_pos[DIST_W-1:0]} : tr_alt_pos_inc;
       tr_freq_lock <= tr_flock_next;

@@ -258,6 +258,10 @@ Sync timing
      - 0, 1
      - 0
      - the reference has been placed on a sync in phase lock
+   * - ``strike``
+     - 0, 1
+     - 0
+     - a confirmed sync in phase lock had a wide span before ``held``
    * - ``frac``
      - 0 to 7
      - 0
@@ -306,9 +310,13 @@ adj`` and then set ``adj = 0``, and let ``altpos = min(altpos + 32,
        ``|err| > 4*FINE_DEAD``, and then ``adj = (err >> 5) + (err >>
        7)``. Then ``tsync = pos - 15456``, ``flock = 1`` and ``second =
        0``.
-     - ``P = 1`` and ``held = 0``: ``tsync = pos - 15456`` and ``frac =
-       0``. If ``|span| <= 4*FINE_DEAD`` then ``held = 1`` and ``good =
-       1``.
+     - ``P = 1`` and ``held = 0``: ``frac = 0``. If ``|span| <=
+       4*FINE_DEAD`` then ``tsync = pos - 15456``, ``held = 1``, ``good =
+       1`` and ``strike = 0``. Otherwise, with ``strike = 0``, the
+       reference runs on, ``tsync = t - 15456``, and ``strike = 1``. With
+       ``strike = 1`` the score has passed on a loop that still slips: a
+       fine event with ``err = span >> 1`` occurs, ``adj = (err >> 5) +
+       (err >> 7)``, ``tsync = pos - 15456`` and ``plock = 0``.
      - ``P = 1`` and ``held = 1``: with ``s = clampw(span, -PHASE_TOL,
        PHASE_TOL)`` and ``m = frac + s``, ``tsync = t - 15456 - (m >> 3)``
        and ``frac = m - 8*(m >> 3)``. If ``|span| <= PHASE_TOL`` then
@@ -336,8 +344,8 @@ adj`` and then set ``adj = 0``, and let ``altpos = min(altpos + 32,
    ``miss = 0``, ``refok = 0``. This is the loss of frequency lock.
 4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 2,
    or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
-   "Phase score"). If ``plock = 0`` then ``held = 0``, ``frac = 0``,
-   ``good = 0`` and ``bad = 0``. If ``refok = 0`` then ``altok = 0`` and
+   "Phase score"). If ``plock = 0`` then ``held = 0``, ``strike = 0``,
+   ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then ``altok = 0`` and
    ``second = 0``.
 
 Before frequency lock a missed sync would cost two frames, because at a 4%
@@ -363,6 +371,14 @@ in a row, and UNLOCK_COUNT net syncs outside report the slip. The sync
 that reports it places the reference, so the slipped bit does not show
 again after the loop relocks. ``good`` only grows in phase lock and sets
 the gear.
+
+The score can pass on a loop that still slips slowly, because such a loop
+spends most of its time near the lock point. This happens after a slip
+report while the frequency error that caused it remains. The first syncs
+in phase lock therefore check the score: a span past the dead zone is
+allowed once, since one sync shifted by a 9T run gives it too, and the
+reference runs on. A second one means that the loop slips, so phase lock
+clears and the span over the two frames corrects the frequency.
 
 The correction of a fine event reaches the sampling some 20 words after the
 sync, and the samples in between still run at the old rate. ``adj`` moves
@@ -1005,3 +1021,9 @@ syncs out of the window within three frames, and phase lock then falls
 with frequency lock, within 9,148 bits in the runs. Every run relocked. In
 variant S, steps of +0.1%, +0.2% and +0.5% (ten runs each at every rate)
 each slipped the loop, and every slip was reported, within 10,215 bits.
+
+The rule for wide spans before the reference is held (``strike``) came
+after the slip, timing error, asymmetry and blank runs above, which used
+the rules without it. The lock table was run again with it and did not
+change. The testbench slip tests (``slip`` and ``va_slip``) run with it
+and also step the frequency before the reference is held.

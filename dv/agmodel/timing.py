@@ -170,6 +170,7 @@ class TimingLoop:
         self.bad = 0
         self.second = 0
         self.held = 0
+        self.strike = 0
         self.frac = 0
         self.flock = 0
         self.plock = 0
@@ -245,11 +246,25 @@ class TimingLoop:
                 self.flock = 1
                 self.second = 0
             elif not self.held:
-                self.tsync = pos - FRAME
                 self.frac = 0
                 if abs(span) <= 4 * f["fine_dead"]:
+                    self.tsync = pos - FRAME
                     self.held = 1
                     self.good = 1
+                    self.strike = 0
+                elif not self.strike:
+                    # One wide span can be a sync shifted by a 9T run, so
+                    # the reference runs on
+                    self.tsync = t - FRAME
+                    self.strike = 1
+                else:
+                    # A second one means that the score passed on a loop
+                    # that slips: the two-frame span is a frequency error
+                    error = span >> 1
+                    event = error
+                    self.adj = (error >> 5) + (error >> 7)
+                    self.tsync = pos - FRAME
+                    self.plock = 0
             else:
                 self._phase_sync(t, pos, span)
         elif t > window:
@@ -337,6 +352,7 @@ class TimingLoop:
             self.fails = 0
         if not self.plock:
             self.held = 0
+            self.strike = 0
             self.frac = 0
             self.good = 0
             self.bad = 0

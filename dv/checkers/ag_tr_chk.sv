@@ -239,7 +239,7 @@ module ag_tr_chk #(
   ap_phase_lock_falls_with_cause :
   assert property (@(posedge clk) disable iff (!active) active_q && $fell(
       tr_phase_lock
-  ) |-> disabled_q || (lock_word_q && (block_fail_q || slip_q || !tr_freq_lock)));
+  ) |-> disabled_q || (lock_word_q && (block_fail_q || slip_q || tr_event_s4 || !tr_freq_lock)));
 
   ap_held_needs_phase_lock :
   assert property (@(posedge clk) disable iff (!active) tr_held |-> tr_phase_lock);
@@ -257,10 +257,14 @@ module ag_tr_chk #(
   ap_gear_acquired_needs_phase_lock :
   assert property (@(posedge clk) disable iff (!active) tr_phase_acquired |-> tr_phase_lock);
 
+  // In phase lock only the first sync, before the reference is held, can
+  // make a fine event, and it clears phase lock.
   ap_no_fine_event_in_phase_lock :
-  assert property (@(posedge clk) disable iff (!active) lock_word_q && tr_event_s4 |-> !$past(
+  assert property (@(posedge clk) disable iff (!active) lock_word_q && tr_event_s4 && $past(
       tr_phase_lock
-  ) || block_fail_q);
+  ) && !block_fail_q |-> !$past(
+      tr_held
+  ) && !tr_phase_lock);
 
   ap_two_frames_before_freq_lock :
   assert property (@(posedge clk) disable iff (!active) tr_second |-> !tr_freq_lock);

@@ -285,8 +285,9 @@ def test_no_event_inside_the_dead_zone_or_in_phase_lock():
     locked = _referenced()
     _advance(locked, 482)
     locked.flock = 1
-    assert _sync(locked, (144, 0), plock=1) is None  # span 100 in phase lock
-    assert (locked.flock, locked.plock, locked.tsync) == (1, 1, -15456)
+    locked.held = 1
+    assert _sync(locked, (144, 0), plock=1) is None  # span 100 in phase lock, held
+    assert (locked.flock, locked.plock, locked.bad) == (1, 1, 1)
 
 
 def test_candidate_failing_dev_becomes_alternate():
@@ -370,12 +371,39 @@ def test_first_sync_in_phase_lock_places_the_reference():
     _sync(loop, (144, 100))
     loop.plock = 1
     _advance(loop, 482)
-    # span 25 is beyond 4 * FINE_DEAD: placed, but not yet held
-    _sync(loop, (144, 75))
-    assert (loop.plock, loop.held, loop.good, loop.tsync) == (1, 0, 0, 75 - 15456)
+    # span 24 is at 4 * FINE_DEAD: placed and held
+    _sync(loop, (144, 76))
+    assert (loop.plock, loop.held, loop.good, loop.tsync) == (1, 1, 1, 76 - 15456)
+
+
+def test_two_wide_spans_before_the_reference_is_held_are_a_fine_event():
+    loop = _referenced()
     _advance(loop, 482)
-    _sync(loop, (144, 75))
-    assert (loop.held, loop.good) == (1, 1)
+    _sync(loop, (144, 100))
+    loop.plock = 1
+    _advance(loop, 482)
+    # span 25 is beyond 4 * FINE_DEAD: the reference runs on
+    assert _sync(loop, (144, 75)) is None
+    assert (loop.plock, loop.held, loop.strike, loop.tsync) == (1, 0, 1, 100 - 15456)
+    _advance(loop, 482)
+    # a second wide span, 60 over two frames: the loop slips
+    event = _sync(loop, (144, 40))
+    assert event == 30
+    assert loop.adj == (30 >> 5) + (30 >> 7)
+    assert (loop.plock, loop.held, loop.strike, loop.tsync) == (0, 0, 0, 40 - 15456)
+
+
+def test_wide_span_of_a_shifted_sync_then_a_held_reference():
+    loop = _referenced()
+    _advance(loop, 482)
+    _sync(loop, (144, 100))
+    loop.plock = 1
+    _advance(loop, 482)
+    # a sync shifted by a 9T run, then one on time
+    assert _sync(loop, (144, 28)) is None
+    _advance(loop, 482)
+    assert _sync(loop, (144, 100)) is None
+    assert (loop.plock, loop.held, loop.strike, loop.good) == (1, 1, 0, 1)
 
 
 def test_reference_moves_by_an_eighth_of_the_clipped_span():
@@ -775,7 +803,7 @@ def _literal(words, defects, cfg, time, gain, dco_init, dco_min, dco_max, prefil
     margin = (time >> 28) & 0xF
     windows = {"wide": (run_lo, min(run_hi, 88)), "narrow": (72 - run_tol, 72 + run_tol)}
     tr = {name: dict(age=255, prev9=0, prevlen=0, pend=0, ptotal=0, ppos=0) for name in windows}
-    st = dict(refok=0, tsync=0, miss=0, adj=0, second=0, altok=0, altpos=0, held=0, frac=0,
+    st = dict(refok=0, tsync=0, miss=0, adj=0, second=0, altok=0, altpos=0, held=0, strike=0, frac=0,
               good=0, bad=0, flock=0, plock=0)
     sc = dict(bword=0, bsum=0, bdef=0, passes=0, fails=0)
     integ = dco_init * 65536
@@ -877,10 +905,17 @@ def _literal(words, defects, cfg, time, gain, dco_init, dco_min, dco_max, prefil
                         st["adj"] = (e >> 5) + (e >> 7)
                     st.update(tsync=cand[1] - 15456, flock=1, second=0)
                 elif st["held"] == 0:
-                    st.update(tsync=cand[1] - 15456, frac=0)
+                    st["frac"] = 0
                     if abs(span) <= 4 * fine_dead:
-                        st.update(held=1, good=1)
+                        st.update(tsync=cand[1] - 15456, held=1, good=1, strike=0)
                         seen.add("held")
+                    elif st["strike"] == 0:
+                        st.update(tsync=t - 15456, strike=1)
+                        seen.add("strike")
+                    else:
+                        err = span >> 1
+                        st.update(tsync=cand[1] - 15456, adj=(err >> 5) + (err >> 7), plock=0)
+                        seen.add("strike event")
                 else:
                     m = st["frac"] + min(max(span, -phase_tol), phase_tol)
                     st["tsync"] = t - 15456 - (m >> 3)
@@ -913,7 +948,7 @@ def _literal(words, defects, cfg, time, gain, dco_init, dco_min, dco_max, prefil
         if err is not None or (P == 1 and st["plock"] == 0):
             sc.update(bword=0, bsum=0, bdef=0, passes=0, fails=0)
         if st["plock"] == 0:
-            st.update(held=0, frac=0, good=0, bad=0)
+            st.update(held=0, strike=0, frac=0, good=0, bad=0)
         if st["refok"] == 0:
             st.update(altok=0, second=0)
 
@@ -986,7 +1021,7 @@ def _sync_waveform(nframes, offset, step, seed, noise):
         dict(step=1.003, noise=6, prefilter=0, cfg=C.LOCK_CFG_RESET, time=C.LOCK_TIME_RESET,
              gain=C.LOOP_GAIN_RESET, limits=(1875, 16250), seen=set()),
         dict(step=0.985, noise=9, prefilter=1, cfg=0x2A8B5848, time=0x00000212,
-             gain=0x00009521, limits=(14700, 15300), seen={"plock", "restart"}),
+             gain=0x00009521, limits=(14700, 15300), seen={"plock", "strike", "strike event"}),
         dict(step=1.0, noise=14, prefilter=0, cfg=0x13415440, time=0x00000000,
              gain=0x00007643, limits=(14990, 15020), seen={"plock", "restart"}),
         # Sampled at the lock phase: phase lock from the score, the reference
