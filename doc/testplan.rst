@@ -144,7 +144,8 @@ Every run starts the design's registers from random values
        or repeats a channel bit, STATUS.PHASE_LOCK (read over APB) falls
        within 7,728 bits (four frames) of the step, INT_STATUS.LOCK_LOSS is
        set, CNT_LOCK_LOSS steps and beats after the fall carry NOLOCK. Both
-       flags are back within 8,000 bits of the fall and stay set on every
+       flags read set 8,000 bits after the fall (a lock that a sync takes
+       back before then is part of the relock) and stay set on every
        read for 4,000 more bits with no further LOCK_LOSS, and those bits
        carry no NOLOCK, no slip and at most 5% errors.
    * - ``timing_rms``

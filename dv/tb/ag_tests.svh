@@ -489,8 +489,16 @@ class ag_lock_watch;
     end
   endtask
 
-  task automatic wait_relock(longint last_bit);
-    wait_locked(last_bit, relock_bit);
+  // Both flags read at bound bits after the fall, because a lock time
+  // counts to the point after which the flags stay set. A provisional lock
+  // that a sync takes back before then is part of the relock.
+  task automatic wait_relock(longint bound, longint last_bit);
+    bit freq_lock;
+    bit phase_lock;
+    wait_bit(fall_bit + bound);
+    read_status(freq_lock, phase_lock);
+    if (freq_lock && phase_lock) relock_bit = fall_bit + bound;
+    else wait_locked(last_bit, relock_bit);
   endtask
 
   // PHASE_LOCK down within bound bits of the step, with LOCK_LOSS and its count
@@ -652,7 +660,7 @@ class ag_test_slip extends ag_test;
     watch.wait_fall(step_bit + SlipBound + LateReach);
     nolock_at_fall = board.nolock_after;
     watch.check_fall(step_bit, SlipBound);
-    if (watch.fall_bit >= 0) watch.wait_relock(watch.fall_bit + RelockBits + LateReach);
+    if (watch.fall_bit >= 0) watch.wait_relock(RelockBits, watch.fall_bit + RelockBits + LateReach);
     watch.check_relock(RelockBits);
     board.count_true_errors();
     env.check(board.slips > 0, $sformatf(

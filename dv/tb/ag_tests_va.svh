@@ -1099,7 +1099,7 @@ class ag_test_va_slip extends ag_test_va;
     watch.wait_fall(step_bit + SlipBound + LateReach);
     nolock_at_fall = nolock_words();
     watch.check_fall(step_bit, SlipBound);
-    if (watch.fall_bit >= 0) watch.wait_relock(watch.fall_bit + RelockBits + LateReach);
+    if (watch.fall_bit >= 0) watch.wait_relock(RelockBits, watch.fall_bit + RelockBits + LateReach);
     watch.check_relock(RelockBits);
     if (watch.fall_bit >= 0)
       env.check(nolock_words() > nolock_at_fall, $sformatf(
