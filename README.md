@@ -35,7 +35,9 @@ pclk domain                  clk domain
   flag freezes every loop and travels with the data to `tuser`.
 - Timing recovery from the 9T-9T sync spacing and a zero-crossing phase
   detector over the four sample pairs of each word, with a PI loop, gear
-  shift, anti-windup and a lock detector. In variant A the loop steers the
+  shift and anti-windup. The lock detector takes phase lock from a score
+  of the crossings over blocks of words and drops it on a slip, seen on the
+  syncs, or on a sustained phase error. In variant A the loop steers the
   NCO step and phase correction.
 - Variant A interpolator: NCO with a clamped spacing, one to four
   positions per clock, four cubic interpolators and a regrouper that
@@ -107,8 +109,10 @@ no wire load, so they are optimistic until placement and routing are run
 | BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.11e-2 against 1.09e-2 (1.02x) over 1,002,708 bits, one bit slip (seed 101) | `make ber` |
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.19e-2 (1.00x) over 1,000,776 bits, two slips (seed 101) | `make ber-fixed` |
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.99e-3 against 9.86e-3 (1.01x) over 1,004,640 bits, no slips | `make ber-a` |
-| Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 38 of 40 at 1.6, 35 of 40 at 1.2, 36 of 40 at 0.8 Gbit/s | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
-| The same, variant A | every run | 17 of 20 at 0.8, 19 of 20 at 1.2, 19 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
+| Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 39 of 40 at 1.6, 38 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
+| The same, variant A | every run | 20 of 20 at 0.8, 19 of 20 at 1.2, 20 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
+| The same with the second sync of the run wiped out, ten start points in the frame | every run | 17 of 20 (S, 1.6 Gbit/s), 18 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
+| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | S: 6 of 8 runs (seed 1502 locks late at 0 ppm and its -1% step is reported 8,474 bits after the step); A: 10 of 10 | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.7% and 2.9% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +636 ps, A +636 ps (both in the level loop of `ag_lvl`) | `make synth`, `make synth-a` |
@@ -129,19 +133,21 @@ no wire load, so they are optimistic until placement and routing are run
 Failing tests stay in the suite. The tests listed here by name do not fail
 the build, and the test runner reads this list.
 
-- `test-lock_1600` Lock within 8,000 bits is missed in 2 of 40 runs (best figure after two design attempts at the timing loop). Late locks come from a sync measured one 9T run off (an 8T data run next to the sync) and from a lost first reference. The acquisition redesign is not done yet.
-- `test-lock_1200` Lock within 8,000 bits is missed in 5 of 40 runs, for the same causes.
-- `test-lock_800` Lock within 8,000 bits is missed in 4 of 40 runs, and one run slips after lock.
-- `test-va_lock_800` Variant A misses lock within 8,000 bits in 3 of 20 runs. The timing loop and its sync detector are those of variant S.
-- `test-va_lock_1200` Variant A misses lock within 8,000 bits in 1 of 20 runs.
-- `test-va_lock_1550` Variant A misses lock within 8,000 bits in 1 of 20 runs. A channel 4% above the top rate of 1.55 Gbit/s needs a spacing below the 1.0 clamp, so the +4% runs start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- `test-model-targets` The bit-exact model misses the lock target on 4 of 20 seeds at -4% in variant S, and the lock or timing target on 9 of 30 variant A cases (6 lock times over 8,000 bits, 3 RMS errors just over 3%).
+- `test-lock_1600` Lock within 8,000 bits is missed in 1 of 40 runs (seed 312, -4%, phase lock at 8,261 bits in the model). These are the best figures after two redesigns of the acquisition (phase lock from a crossing score, slip detection on the syncs, a second window, the cluster rule). A sync is lost and a false candidate in the same frame takes over as the alternate reference, so the second window is not used.
+- `test-lock_1200` Lock within 8,000 bits is missed in 2 of 40 runs (seeds 408 and 409, +4%). An 8T data run after the sync reads as long as the 9T runs, which defeats the cluster rule, and the shifted reference costs two more fine events.
+- `test-lock_800` Lock within 8,000 bits is missed in 1 of 40 runs (seed 515, -4%). Two unrelated candidates confirm each other and the fine event moves the frequency out of the window. Frequency lock falls after three missed syncs, the integrator restarts and the run locks at 12,639 bits, after slipping.
+- `test-va_lock_1200` Variant A misses lock within 8,000 bits in 1 of 20 runs (seed 4705, -4%), by a false confirmation as in `test-lock_800`.
+- `test-lock_lost_sync` With the second sync wiped out, 3 of 20 runs lock late, all at -4% (start points 1,874, 908 and 1,488 bits into the frame).
+- `test-va_lock_lost_sync` The same in variant A: 2 of 20 runs at -4% lock late.
+- `test-slip` Seed 1502 locks late at 0 ppm in both of its runs (a false confirmation takes the frequency 4.9% off, and frequency lock must fall and restart). Its -1% step then comes before the first sync in phase lock and is reported 8,474 bits after the step. The other steps are reported within 5,632 bits (6,058 bits in `test-va_slip`), and every run relocks.
+- At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
+- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.0% and 3.2% of T, which come from the variant A tracking gains).
 - `test-adapt_asym` With extreme asymmetry the adapted levels follow the channel and beat the fixed levels (268 against 342 and 214 against 286 errors), but the test asks for half the errors and gets 0.78x and 0.75x.
 - `ber` The ratio is met, but seed 101 slips once. The bit-exact model slips at the same place with adaptation on or off (phase lock drops near word 75,837 and returns near word 77,286), so the timing loop causes it, not the adaptation.
 - `ber-fixed` The same seed slips twice with fixed coefficients.
 - `mutants` Survivors: M21, M26 and M27 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
 - Area is far over the budget: 136,190 cells in variant S and 143,933 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
-- The phase lock flag can stay set while the loop slips slowly, because the criterion only bounds the sync spacing error. In one model run at +4% the loop was unlocked for about 100 frames with PHASE_LOCK high, and the LMS walked to another decision delay and stayed there.
+- A false confirmation of the first spacing (two data candidates within the window) still costs a restart of the frequency, about 8,000 bits. The dev check on the two 9T lengths cannot separate an 8T-8T data pair from the sync at the offsets of the capture range.
 - The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - In variant A the model does not yet predict the snapshot, the quality measure and `state_at`, so the status tests and the live coefficient and level probe run in variant S only. The timing recovery checker `ag_tr_chk` describes variant S and is not bound in the variant A build.
 - `ber-a` runs at 1.55 Gbit/s only.
