@@ -105,9 +105,9 @@ in the unit.
      - 6,795.0 (``pclk``)
      -
    * - ``ag_regs``
-     - 13,246
-     - 2,336
-     - 792.5
+     - 13,398
+     - 2,340
+     - 759.4
      -
    * - ``ag_cond``
      - 4,176
@@ -115,62 +115,63 @@ in the unit.
      - 1,208.1
      -
    * - ``ag_tr``
-     - 12,134
-     - 472
-     - 831.5
+     - 12,665
+     - 512
+     - 678.3
      -
    * - ``ag_eq``
      - 64,327
      - 4,375
-     - 839.0
+     - 805.4
      - 25,000 with LMS
    * - ``ag_lvl``
-     - 16,390
+     - 16,214
      - 1,490
-     - 636.0
+     - 728.8
      -
    * - ``ag_vit``
-     - 25,407
+     - 21,529
      - 1,243
-     - 1,114.0
+     - 1,127.1
      - 18,000
    * - ``ag_out``
      - 152
      - 27
-     - 1,674.0
+     - 1,674.1
      -
    * - top level
-     - 9
+     - 10
      - 4
-     - 1,581.5
+     - 1,550.1
      -
    * - Total
-     - 136,190
-     - 10,374
-     - 636.0
+     - 132,820
+     - 10,418
+     - 678.3
      - 65,000
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,131.1 ps of slack. The worst path of the design is the level accumulator
-loop of ``ag_lvl``, from an accumulator through its shift, the borrow
-compare and the sum back to the accumulator (1,679 ps). The coefficient
+1,128.6 ps of slack. The worst path of the design is the event step of
+``ag_tr`` from ``q0`` through its square to ``q1`` (678.3 ps of slack),
+followed by the level accumulator loop of ``ag_lvl``, from an accumulator
+through its shift, the borrow compare and the sum back to the accumulator
+(728.8 ps of slack). The coefficient
 accumulators of ``ag_eq`` subtract both scaled updates before the marker
 of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
-(1,516 ps), and the snapshot copy of ``eq_coef_live`` in ``ag_regs`` has
-792.5 ps of slack.
+(805.4 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
+has 759.4 ps.
 
-The total is over the cell budget of the architecture by 71,190 cells.
+The total is over the cell budget of the architecture by 67,820 cells.
 ``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,327 with the LMS,
 which includes the delay lines of 29 conditioned and 25 equalized words
 that the gaps of variant A need. ``ag_lvl`` grew from 1,982 to 16,390
 cells with the 16 one-cycle level loops and its own delay line of 22
-words. Runs on the same
-``ag_vit`` source, with other units changed in between, gave between
-23,648 and 26,317 cells for it, so counts should be compared with that
-spread in mind.
+words. Runs on the same ``ag_vit`` source, with other units changed in
+between, gave between 21,529 and 26,317 cells for it, so counts should be
+compared with that spread in mind.
 
 The netlist has no latch. Registers without a reset are the data pipelines
 of ``ag_eq`` and ``ag_vit``, the path metrics and survivors of ``ag_vit``
@@ -265,14 +266,14 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 6,795.0 (``pclk``)
      -
    * - ``ag_regs``
-     - 13,021
-     - 2,336
-     - 874.9
+     - 13,205
+     - 2,340
+     - 832.3
      -
    * - ``ag_interp``
-     - 10,010
+     - 10,242
      - 421
-     - 775.2
+     - 750.9
      - 5,000
    * - ``ag_cond``
      - 4,176
@@ -280,14 +281,14 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 1,208.1
      -
    * - ``ag_tr``
-     - 10,407
-     - 478
-     - 930.1
+     - 11,682
+     - 518
+     - 845.7
      -
    * - ``ag_eq``
-     - 63,922
+     - 64,327
      - 4,375
-     - 905.0
+     - 877.3
      - 25,000 with LMS
    * - ``ag_lvl``
      - 16,390
@@ -295,9 +296,9 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 636.0
      -
    * - ``ag_vit``
-     - 25,079
+     - 22,997
      - 1,243
-     - 1,070.4
+     - 1,071.9
      - 18,000
    * - ``ag_out``
      - 555
@@ -307,18 +308,18 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,592.8
+     - 1,603.1
      -
    * - Total
-     - 143,933
+     - 143,947
      -
      - 636.0
      - 65,000
 
-The worst path is the level loop of ``ag_lvl``, as in variant S. The worst
-path into ``ag_interp`` starts at the NCO step register of ``ag_tr`` and
-ends at the NCO position register, with 775 ps of slack. The ACS loop has
-1,070 ps of slack. ``ag_interp`` is about twice its budget, and ``ag_out``
+The worst path is the level loop of ``ag_lvl``. The worst path into
+``ag_interp`` starts at the NCO step register of ``ag_tr`` and ends at the
+NCO phase register, with 751 ps of slack. The ACS loop has 1,072 ps of
+slack. ``ag_interp`` is about twice its budget, and ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.

@@ -106,27 +106,27 @@ no wire load, so they are optimistic until placement and routing are run
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.11e-2 against 1.09e-2 (1.02x) over 1,002,708 bits, one bit slip (seed 101) | `make ber` |
-| The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.19e-2 (1.00x) over 1,000,776 bits, two slips (seed 101) | `make ber-fixed` |
-| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.99e-3 against 9.86e-3 (1.01x) over 1,004,640 bits, no slips | `make ber-a` |
+| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.09e-2 against 1.09e-2 (1.00x) over 1,004,640 bits, no slip (the twin slips once on seed 101) | `make ber` |
+| The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.20e-2 (0.99x) over 1,004,640 bits, no slip (the twin slips once on seed 101) | `make ber-fixed` |
+| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.99e-3 against 9.87e-3 (1.01x) over 1,004,640 bits, no slips | `make ber-a` |
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 39 of 40 at 1.6, 38 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 19 of 20 at 1.2, 20 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 17 of 20 (S, 1.6 Gbit/s), 18 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | S: 6 of 8 runs (seed 1502 locks late at 0 ppm and its -1% step is reported 8,474 bits after the step); A: 10 of 10 | `make test-slip`, `test-va_slip` |
-| Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.7% and 2.9% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
+| Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.6% and 2.9995% at 0.8, 1.2 and 1.55 Gbit/s (A), the last inside the target by a hair | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +636 ps, A +636 ps (both in the level loop of `ag_lvl`) | `make synth`, `make synth-a` |
-| ACS loop slack at 2.35 ns, slow corner | one cycle | +1,131 ps (S), +1,070 ps (A), +1,113 ps alone | `make synth`, `make synth-a`, `make synth-vit` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +678 ps (event step of `ag_tr`), A +636 ps (level loop of `ag_lvl`) | `make synth`, `make synth-a` |
+| ACS loop slack at 2.35 ns, slow corner | one cycle | +1,129 ps (S), +1,072 ps (A), +1,113 ps alone | `make synth`, `make synth-a`, `make synth-vit` |
 | Interpolator alone at 2.35 ns | no negative slack | +370 ps, 9,026 cells | `make synth-interp` |
-| Cells, variant S | about 65,000 | 136,190 (`ag_eq` 64,327, `ag_vit` 25,407, `ag_lvl` 16,390, `ag_regs` 13,246, `ag_tr` 12,134, `ag_cond` 4,176) | `make synth` |
-| Cells, variant A | about 65,000 | 143,933 (`ag_interp` 10,010 in the top level) | `make synth-a` |
+| Cells, variant S | about 65,000 | 132,820 (`ag_eq` 64,327, `ag_vit` 21,529, `ag_lvl` 16,214, `ag_regs` 13,398, `ag_tr` 12,665, `ag_cond` 4,176) | `make synth` |
+| Cells, variant A | about 65,000 | 143,947 (`ag_interp` 10,242 in the top level) | `make synth-a` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
 | Interpolator unit test | every cycle against the model | 7 of 7 cases, about 194,000 words | `make test-interp` |
-| Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded, in 382 s and 404 s of wall time over two runs with three tasks in parallel | `make formal-vit` |
-| Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached, 38 s | `make formal-interp` |
-| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 29 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), 1 waived (M24), 9 survive | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 502 s on 8 cores, from a clean clone | `.ci/run` |
-| Wall time of the whole CI run (with `formal`, the three BER targets and `mutants`) | about 45 minutes | 2,226 s on 8 cores, from a clean clone with an empty HOME | `.ci/run` |
+| Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded, the slowest task (order) in 487 s of wall time in the last CI run, three tasks in parallel beside the BER and mutant jobs | `make formal-vit` |
+| Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached, the longest task 23 s in the last CI run | `make formal-interp` |
+| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 30 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), 1 waived (M24), 8 survive | `make mutants` |
+| Wall time of `make lint test elab` | about 10 minutes | 630 s on 8 cores, from a clean clone | `.ci/run` |
+| Wall time of the whole CI run (with `formal`, the three BER targets and `mutants`) | about 45 minutes | 2,835 s on 8 cores, from a clean clone with an empty HOME, with `make synth` and `make synth-a` running beside its BER, formal and mutant phase | `.ci/run` |
 
 ## Known issues
 
@@ -141,12 +141,11 @@ the build, and the test runner reads this list.
 - `test-va_lock_lost_sync` The same in variant A: 2 of 20 runs at -4% lock late.
 - `test-slip` Seed 1502 locks late at 0 ppm in both of its runs (a false confirmation takes the frequency 4.9% off, and frequency lock must fall and restart). Its -1% step then comes before the first sync in phase lock and is reported 8,474 bits after the step. The other steps are reported within 5,632 bits (6,058 bits in `test-va_slip`), and every run relocks.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.0% and 3.2% of T, which come from the variant A tracking gains).
+- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.1% and 3.5% of T over the tail of the lock run, which come from the variant A tracking gains). Over the last 16,000 samples of 48,000-bit runs the timing notes measure at most 3.2%, and `test-va_timing_rms` passes.
 - `test-adapt_asym` With extreme asymmetry the adapted levels follow the channel and beat the fixed levels (268 against 342 and 214 against 286 errors), but the test asks for half the errors and gets 0.78x and 0.75x.
-- `ber` The ratio is met, but seed 101 slips once. The bit-exact model slips at the same place with adaptation on or off (phase lock drops near word 75,837 and returns near word 77,286), so the timing loop causes it, not the adaptation.
-- `ber-fixed` The same seed slips twice with fixed coefficients.
-- `mutants` Survivors: M21, M26 and M27 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
-- Area is far over the budget: 136,190 cells in variant S and 143,933 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
+- In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
+- `mutants` Survivors: M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
+- Area is far over the budget: 132,820 cells in variant S and 143,947 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
 - A false confirmation of the first spacing (two data candidates within the window) still costs a restart of the frequency, about 8,000 bits. The dev check on the two 9T lengths cannot separate an 8T-8T data pair from the sync at the offsets of the capture range.
 - The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - In variant A the model does not yet predict the snapshot, the quality measure and `state_at`, so the status tests and the live coefficient and level probe run in variant S only. The timing recovery checker `ag_tr_chk` describes variant S and is not bound in the variant A build.
