@@ -113,7 +113,7 @@ no wire load, so they are optimistic until placement and routing are run
 | The same, variant A | every run | 20 of 20 at 0.8, 19 of 20 at 1.2, 20 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 17 of 20 (S, 1.6 Gbit/s), 18 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | S: 6 of 8 runs (seed 1502 locks late at 0 ppm and its -1% step is reported 8,474 bits after the step); A: 10 of 10 | `make test-slip`, `test-va_slip` |
-| Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.6% and 2.9995% at 0.8, 1.2 and 1.55 Gbit/s (A), the last inside the target by a hair | `make test-timing_rms`, `test-va_timing_rms` |
+| Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.6% and 2.9995% at 0.8, 1.2 and 1.55 Gbit/s (A), the last just inside the target | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +678 ps (event step of `ag_tr`), A +636 ps (level loop of `ag_lvl`) | `make synth`, `make synth-a` |
 | ACS loop slack at 2.35 ns, slow corner | one cycle | +1,129 ps (S), +1,072 ps (A), +1,113 ps alone | `make synth`, `make synth-a`, `make synth-vit` |
