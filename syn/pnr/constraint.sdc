@@ -1,0 +1,68 @@
+set clk_period 2350
+set pclk_period 10000
+
+# CLOCKS
+# A unit has the core clock, the APB clock or both.
+set clocks {}
+if { [llength [get_ports -quiet clk]] } {
+  create_clock -name clk -period $clk_period [get_ports clk]
+  lappend clocks clk
+}
+if { [llength [get_ports -quiet pclk]] } {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
+  lappend clocks pclk
+}
+
+# Every crossing between the two domains goes through ag_sync, and the
+# four-phase handshake holds the request data stable until the acknowledge
+# has been seen on the far side.
+if { [llength $clocks] == 2 } {
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
+
+# RESETS
+# Resets assert asynchronously and are released through ag_rst_sync.
+set reset_ports [get_ports -quiet {rst_n presetn}]
+if { [llength $reset_ports] } {
+  set_false_path -from $reset_ports
+}
+
+# PORTS
+# APB ports belong to pclk, everything else to the core clock. Unit ports face
+# registers of the neighbouring units.
+set apb_names {paddr* psel penable pwrite pwdata* pstrb* pprot* prdata* pready pslverr}
+set apb_ports {}
+foreach name $apb_names {
+  foreach port [get_ports -quiet $name] {
+    lappend apb_ports $port
+  }
+}
+foreach domain $clocks {
+  if { $domain eq "pclk" } {
+    set period $pclk_period
+    set ports $apb_ports
+  } else {
+    set period $clk_period
+    set ports [get_ports -quiet *]
+    foreach port [concat $apb_ports [get_ports -quiet {clk pclk rst_n presetn}]] {
+      set ports [delete_from_list $ports $port]
+    }
+  }
+  set inputs {}
+  set outputs {}
+  foreach port $ports {
+    if { [get_property $port direction] eq "input" } {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if { [llength $inputs] } {
+    set_input_delay -max [expr {$period * 0.20}] -clock $domain $inputs
+    set_input_delay -min [expr {$period * 0.05}] -clock $domain $inputs
+  }
+  if { [llength $outputs] } {
+    set_output_delay -max [expr {$period * 0.20}] -clock $domain $outputs
+    set_output_delay -min [expr {$period * 0.05}] -clock $domain $outputs
+  }
+}
