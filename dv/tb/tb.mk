@@ -207,20 +207,25 @@ $(addprefix ber-job-,$(BER_IDS)): ber-job-%:
 		+BER_OUT=$(BER_DIR)/job$*.txt > $(BER_DIR)/job$*.log 2>&1
 
 # BER of variant A at one channel rate, in parallel jobs as for ber. Every
-# beat is also compared with the bit-exact model.
+# beat is also compared with the bit-exact model. ber-a runs at the top
+# rate, ber-a-800 and ber-a-1200 at the lower rates.
 BER_A_JOBS ?= 4
 BER_A_BITS ?= 250000
 BER_A_RATE ?= 1550
-BER_A_DIR = $(BUILD)/ber_a
+BER_A_NAME = $(if $(filter 1550,$(BER_A_RATE)),ber-a,ber-a-$(BER_A_RATE))
+BER_A_DIR = $(BUILD)/$(BER_A_NAME)
 BER_A_IDS := $(shell seq 1 $(BER_A_JOBS))
 
-.PHONY: ber-a-jobs $(addprefix ber-a-job-,$(BER_A_IDS))
+.PHONY: ber-a-800 ber-a-1200 ber-a-jobs $(addprefix ber-a-job-,$(BER_A_IDS))
 
 ber-a:
 	$(MAKE) --no-print-directory tb-a-build
 	rm -rf $(BER_A_DIR) && mkdir -p $(BER_A_DIR)
 	$(MAKE) --no-print-directory -j $(BER_A_JOBS) -k ber-a-jobs || true
-	dv/run_test.sh ber-a $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_A_DIR) $(BER_A_JOBS) a
+	dv/run_test.sh $(BER_A_NAME) $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_A_DIR) $(BER_A_JOBS) a
+
+ber-a-800 ber-a-1200: ber-a-%:
+	$(MAKE) --no-print-directory ber-a BER_A_RATE=$*
 
 ber-a-jobs: $(addprefix ber-a-job-,$(BER_A_IDS))
 
