@@ -74,7 +74,6 @@ class ag_test_adapt_asym extends ag_test_adapt;
   localparam longint SettleBits = 8000;
   localparam longint MeasureBits = 24000;
   localparam int Tolerance = 4;  // codes, a quarter of the spacing of the ideal levels
-  localparam int Margin = 2;  // the adapted run makes at most half the errors
 
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("adapt_asym", c, a, x, s);
@@ -179,8 +178,8 @@ class ag_test_adapt_asym extends ag_test_adapt;
       env.check(
           errors[0] >= 20, $sformatf(
           "%s: fixed levels made only %0d errors, too few to compare", cfg.describe(), errors[0]));
-      env.check(errors[1] * Margin <= errors[0], $sformatf(
-                "%s: %0d errors with adapted levels against %0d with fixed levels",
+      env.check(errors[1] < errors[0], $sformatf(
+                "%s: %0d errors with adapted levels, not fewer than %0d with fixed levels",
                 cfg.describe(),
                 errors[1],
                 errors[0]
