@@ -10,7 +10,7 @@ RTL_A_F := rtl/ag_prml_a.f
 TOP := ag_prml_top
 HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab formal test test-model test-model-targets
+.PHONY: all lint lint-verilator lint-slang lint-format elab formal formal-regs test test-model test-model-targets
 
 all: lint test elab
 
@@ -38,7 +38,18 @@ elab:
 FORMAL_JOBS ?= 3
 
 formal:
-	@dv/run_test.sh formal $(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-vit formal-interp
+	@dv/run_test.sh formal $(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-vit formal-interp \
+		formal-regs
+
+# Snapshot collisions and access spacing of ag_regs
+REGS_FORMAL := $(abspath $(BUILD))/formal/regs
+
+formal-regs:
+	rm -rf $(REGS_FORMAL)
+	mkdir -p $(REGS_FORMAL)
+	cd formal/regs && for task in prove cover; do \
+		sby -f ag_regs.sby -d $(REGS_FORMAL)/$$task $$task || exit 1; \
+	done
 
 # TESTS
 test: test-model test-model-targets test-vit test-interp test-top test-top-a

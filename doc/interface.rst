@@ -671,6 +671,16 @@ Where requests meet:
    * - Counter at its maximum
      - Stays there until cleared.
 
+The core performs two accesses that come through the bridge at least
+seven ``clk`` edges apart, because each one needs the full request and
+acknowledge round trip. In variant S a snapshot completes four edges after
+the edge of its TAKE. A TAKE while BUSY, a disable while BUSY and a
+snapshot of the marked word of a commit (which needs the TAKE four edges
+after the COMMIT) therefore cannot arise through APB in variant S. The
+outcomes above hold all the same, and ``make formal-regs`` proves them on
+``ag_regs`` with any timing of the data path, together with the spacing
+of accesses.
+
 Resets
 ------
 

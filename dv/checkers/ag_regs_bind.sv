@@ -59,6 +59,7 @@ bind ag_regs ag_regs_chk u_regs_chk (
     .qual_sum(qual_sum),
     .qual_count(qual_count),
     .snap_take(snap_take),
+    .snap_ctrl_write(regs_write_q && regs_addr_q == AG_REG_SNAP_CTRL),
     .snap_busy(snap_busy),
     .snap_valid(snap_valid),
     .snap_seq(snap_seq),

@@ -59,6 +59,7 @@ module ag_regs_chk (
     input logic [ 31:0] qual_sum,
     input logic [ 31:0] qual_count,
     input logic         snap_take,
+    input logic         snap_ctrl_write,
     input logic         snap_busy,
     input logic         snap_valid,
     input logic [  7:0] snap_seq,
@@ -453,6 +454,50 @@ module ag_regs_chk (
   ap_snap_abandon :
   assert property (@(posedge clk) disable iff (!active)
       snap_busy && regs_enable_fall |-> !snap_done ##1 !snap_busy);
+
+  // SNAPSHOT COLLISIONS
+  // The same properties are proved on ag_regs by formal-regs.
+  localparam int MinSpacing = 7;  // clk edges between two performed accesses
+  logic       take_in_busy;
+  logic       abandon;
+  logic [3:0] since_access_q;
+
+  assign take_in_busy = regs_access && snap_ctrl_write && snap_busy;
+  assign abandon = snap_busy && regs_enable_fall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_access_q <= '1;
+    else if (regs_access) since_access_q <= '0;
+    else if (since_access_q != '1) since_access_q <= since_access_q + 4'd1;
+  end
+
+  ap_take_in_busy_refused :
+  assert property (@(posedge clk) disable iff (!active) take_in_busy |-> regs_error && !snap_take);
+
+  ap_take_in_busy_error :
+  assert property (@(posedge clk) disable iff (!active) take_in_busy |=> regs_err);
+
+  ap_abandon_clears_busy :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> !snap_busy);
+
+  ap_abandon_keeps_copy :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> snap_copy == $past(snap_copy));
+
+  ap_abandon_keeps_status :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> snap_valid == $past(
+      snap_valid
+  ) && snap_seq == $past(
+      snap_seq
+  ));
+
+  ap_abandon_no_interrupt :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> status_int[IRQ_SNAP] == $past(
+      status_int[IRQ_SNAP]
+  ));
+
+  ap_access_spacing :
+  assert property (@(posedge clk) disable iff (!active)
+      regs_access |-> since_access_q >= 4'(MinSpacing - 1));
 
   // COVER
   cp_commit_enabled :

@@ -737,9 +737,9 @@ class ag_test_status_snapshot extends ag_test_status;
         "snapshot_idle",
         "snapshot_in_defect",
         "snapshot_after_counter_write",
-        "snapshot_of_commit_word|snapshot_after_commit_word",
-        "take_refused_while_busy|take_after_busy",
-        "snapshot_abandoned|snapshot_done_before_disable",
+        "snapshot_after_commit_word",
+        "take_after_busy",
+        "snapshot_done_before_disable",
         "irq_bit_8"
     };
   endfunction
@@ -798,8 +798,9 @@ class ag_test_status_snapshot extends ag_test_status;
     ag_cover::hit("snapshot_after_counter_write");
   endtask
 
-  // COMMIT and TAKE back to back. The live sets of words from the marked
-  // word on are the committed ones while the loops are off.
+  // COMMIT and TAKE back to back. The TAKE is performed at least seven
+  // edges after the COMMIT, so its word follows the marked word and the
+  // copy holds the committed coefficients.
   task snapshot_after_commit();
     ag_apb_status_e status;
     logic [31:0] snap_status;
@@ -823,8 +824,9 @@ class ag_test_status_snapshot extends ag_test_status;
     read_copy(copy, sequence_number);
     check_copy(copy, first, last, "snapshot after a commit");
     word = longint'(copy[SnapWord]);
-    if (word == env.commit_word) ag_cover::hit("snapshot_of_commit_word");
-    else if (word > env.commit_word) ag_cover::hit("snapshot_after_commit_word");
+    env.check(word > env.commit_word, $sformatf(
+              "snapshot of word %0d, not after the marked word %0d", word, env.commit_word));
+    if (word > env.commit_word) ag_cover::hit("snapshot_after_commit_word");
     if (word >= env.commit_word)
       for (int i = 0; i < AG_NTAP; i++)
         env.check(copy[i] == (env.regs.committed[AG_REG_COEF0+4*i] & 32'h3FF), $sformatf(
@@ -837,8 +839,8 @@ class ag_test_status_snapshot extends ag_test_status;
                   ));
   endtask
 
-  // Two TAKEs back to back. The second is refused while BUSY and performed
-  // once BUSY has cleared, and the copy is then its own.
+  // Two TAKEs back to back. BUSY clears before the second is performed, so
+  // it completes and the copy is its own.
   task take_twice();
     ag_apb_status_e second;
     logic [31:0] status_before;
@@ -856,66 +858,46 @@ class ag_test_status_snapshot extends ag_test_status;
     last[1] = run_edge();
     fast_apb(1'b0);
     wait_not_busy(status);
-    env.check(second == AG_APB_OK || second == AG_APB_SLVERR, $sformatf(
-              "second TAKE ended %s", second.name()));
-    env.check(
-        status[AG_SS_SEQ+:8] == status_before[AG_SS_SEQ+:8] + ((second == AG_APB_OK) ? 8'd2 : 8'd1),
-        $sformatf(
-        "SNAP_STATUS %h after two TAKEs from %h, the second ended %s",
-        status,
-        status_before,
-        second.name()
-        ));
+    env.check(second == AG_APB_OK, $sformatf("second TAKE ended %s", second.name()));
+    env.check(status[AG_SS_SEQ+:8] == status_before[AG_SS_SEQ+:8] + 8'd2, $sformatf(
+              "SNAP_STATUS %h after two TAKEs from %h", status, status_before));
     read_copy(copy, sequence_number);
-    if (second == AG_APB_OK) begin
-      check_copy(copy, first[1], last[1], "second of two TAKEs");
-      $display("INFO two TAKEs performed: first in run edges %0d to %0d, second at %0d", first[0],
-               last[0], longint'(copy[SnapWord]) + 3);
-    end else begin
-      check_copy(copy, first[0], last[0], "first of two TAKEs");
-    end
-    ag_cover::hit(second == AG_APB_SLVERR ? "take_refused_while_busy" : "take_after_busy");
+    check_copy(copy, first[1], last[1], "second of two TAKEs");
+    if (second == AG_APB_OK) ag_cover::hit("take_after_busy");
   endtask
 
-  // TAKE and disable back to back. An abandoned snapshot leaves the copy,
-  // VALID and SEQ as they were and does not set SNAP.
+  // TAKE and disable back to back. The snapshot completes before the
+  // disable is performed, so SEQ steps once, SNAP is set and the copy is
+  // that of the TAKE.
   task take_then_disable();
     logic [31:0] status_before;
     logic [31:0] status;
     logic [31:0] value;
     logic [31:0] copy[SnapValues];
-    logic [31:0] previous[SnapValues];
     logic [7:0] sequence_number;
-    read_copy(previous, sequence_number);
+    longint first;
+    longint last;
     env.read_ok(AG_REG_SNAP_STATUS, status_before);
     env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_SNAP);
     fast_apb(1'b1);
-    env.write_ok(AG_REG_SNAP_CTRL, 32'h1 << AG_SNAP_TAKE);
+    write_timed(AG_REG_SNAP_CTRL, 32'h1 << AG_SNAP_TAKE, first, last);
     env.enable(1'b0);
     fast_apb(1'b0);
     env.read_ok(AG_REG_SNAP_STATUS, status);
     env.read_ok(AG_REG_INT_STATUS, value);
-    env.check(!status[AG_SS_BUSY], $sformatf("SNAP_STATUS %h after the disable", status));
-    if (status[AG_SS_SEQ+:8] == status_before[AG_SS_SEQ+:8]) begin
-      read_copy(copy, sequence_number);
-      for (int i = 0; i < SnapValues; i++)
-      env.check(copy[i] == previous[i], $sformatf(
-                "abandoned snapshot changed %s from %h to %h", snap_name(i), previous[i], copy[i]));
-      env.check(
-          status[AG_SS_VALID] == status_before[AG_SS_VALID] && !value[AG_IRQ_SNAP], $sformatf(
-          "abandoned snapshot: SNAP_STATUS %h from %h, INT_STATUS %h", status, status_before, value
-          ));
-      ag_cover::hit("snapshot_abandoned");
-    end else begin
-      env.check(status[AG_SS_SEQ+:8] == status_before[AG_SS_SEQ+:8] + 8'd1 && value[AG_IRQ_SNAP],
-                $sformatf(
-                "snapshot before a disable: SNAP_STATUS %h from %h, INT_STATUS %h",
-                status,
-                status_before,
-                value
-                ));
+    env.check(
+        !status[AG_SS_BUSY] && status[AG_SS_VALID] &&
+                  status[AG_SS_SEQ+:8] == status_before[AG_SS_SEQ+:8] + 8'd1 && value[AG_IRQ_SNAP],
+        $sformatf(
+        "snapshot before a disable: SNAP_STATUS %h from %h, INT_STATUS %h",
+        status,
+        status_before,
+        value
+        ));
+    read_copy(copy, sequence_number);
+    check_copy(copy, first, last, "snapshot before a disable");
+    if (status[AG_SS_SEQ+:8] == status_before[AG_SS_SEQ+:8] + 8'd1)
       ag_cover::hit("snapshot_done_before_disable");
-    end
     env.drain();
   endtask
 
