@@ -98,16 +98,20 @@ def copy_groups(source, target, mask):
             target[key] = list(value) if isinstance(value, list) else value
 
 
-def snapshot_copy(word, coef, levels, dco, integrator, lock, scalars):
+NCO_STEP_W = 16  # SNAP_DCO in variant A, Q2.14
+
+
+def snapshot_copy(word, coef, levels, dco, integrator, lock, scalars, rate_bits=C.DCO_W):
     """Readable copy of one snapshot. lock is (FREQ_LOCK, PHASE_LOCK, DEFECT),
-    scalars the values of C.SNAP_SCALARS in order."""
+    scalars the values of C.SNAP_SCALARS in order. dco is the DCO word of
+    rate_bits bits (variant S) or the NCO step (variant A, 16 bits)."""
     copy = {}
     for i, value in enumerate(coef):
         copy["SNAP_COEF%d" % i] = int(value) & _COEF_MASK
     for i, value in enumerate(levels):
         copy["SNAP_LEVEL%d" % i] = int(value) & _LEVEL_MASK
     copy["SNAP_WORD"] = int(word) & _WORD_MASK
-    copy["SNAP_DCO"] = int(dco) & ((1 << C.DCO_W) - 1)
+    copy["SNAP_DCO"] = int(dco) & ((1 << rate_bits) - 1)
     copy["SNAP_INTEG"] = int(integrator) & _WORD_MASK
     copy["SNAP_LOCK"] = sum((int(bit) & 1) << i for i, bit in enumerate(lock))
     for name, value in zip(C.SNAP_SCALARS, scalars):
@@ -336,17 +340,26 @@ class Registers:
             self.snap_busy = 1
             self.snap_request = 1
             return
+        rate = self.static["DCO_INIT"]
+        if self.variant == C.VARIANT_A:
+            rate = self.static["NCO_INIT"]
         self.complete_snapshot(
             snapshot_copy(
                 self.word_count,
                 self.committed["coef"],
                 self.committed["level"],
-                self.static["DCO_INIT"],
-                self.static["DCO_INIT"] << 16,
+                rate,
+                rate << 16,
                 (self.freq_lock, self.phase_lock, self.defect),
                 self.scalars(),
+                self.rate_bits,
             )
         )
+
+    @property
+    def rate_bits(self):
+        """Width of SNAP_DCO: the DCO word (S) or the NCO step (A)."""
+        return NCO_STEP_W if self.variant == C.VARIANT_A else C.DCO_W
 
     def scalars(self):
         """Current values of the scalar part of a snapshot."""

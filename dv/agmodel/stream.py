@@ -151,8 +151,11 @@ run edge C is seen at edge C + 3 (STATUS.DEFECT), C + 7 (lock flags),
 C + 8 (clamp flags and CNT_SYNC_MISS), and a repair at the edge at which
 its beat arrives at ag_out. Interrupts, LOCK_WORDS, CNT_DEFECT and
 CNT_LOCK_LOSS follow their flag one edge later, as in variant S.
-QUAL_SUM, QUAL_COUNT, snapshots and state_at() are modelled in variant S
-only.
+QUAL_SUM loads OFFSET_QUAL_A edges after the capture of word m + 12 for the
+last word m of a window. A SNAP_CTRL write is performed at the last pushed
+edge w, its word is the first whose capture edge C has C + 3 >= w, and it
+completes at edge C + 7. state_at(edge) takes run edges (edge 1 captures
+ADC word 0), and snapshot_at(word) channel words.
 
 The register-visible state after a call is the state at the edge that
 captured the last pushed word: an event of word n that happens at edge
@@ -217,6 +220,9 @@ OFFSET_QUAL = C.LAT_S + 2
 # equalizer input and completes once the word has left the equalizer.
 OFFSET_SNAP = C.LAT_COND
 SNAP_DONE = C.LAT_COND + C.LAT_EQ
+# Variant A: from the capture of word m + DECISION_LAG, as OFFSET_QUAL is
+# from the capture of word m in variant S
+OFFSET_QUAL_A = EDGE_BEAT_A + 2
 TRACE_EDGES = 1 << 16
 # Per-edge register values kept for queries, in this order
 TRACE_FIELDS = C.COUNTERS + ("LOCK_WORDS", "QUAL_SUM", "QUAL_COUNT", "STATUS", "DCO", "INTEG", "EVENTS")
@@ -288,10 +294,16 @@ class StreamModel:
             row[: len(C.COUNTERS)] = [self.regs.counters[key] for key in C.COUNTERS]
             self.trace[-1] = tuple(row)
         if name == "SNAP_CTRL" and not error and self.regs.snap_request:
-            # Performed at the edge of the last pushed word, where the word
-            # captured three edges earlier reaches the equalizer input.
-            self.snap_word = max(self.words - 1 - OFFSET_SNAP, 0)
             self.regs.snap_request = 0
+            if self.variant == C.VARIANT_A:
+                # Performed at the last pushed edge. The word is the first
+                # to reach the equalizer input from that edge on, which
+                # ag_cond may not have captured yet.
+                self.snap_edge = self.interp.edge_count
+            else:
+                # Performed at the edge of the last pushed word, where the
+                # word captured three edges earlier reaches the equalizer input.
+                self.snap_word = max(self.words - 1 - OFFSET_SNAP, 0)
         return error
 
     # RUN CONTROL
@@ -325,8 +337,10 @@ class StreamModel:
         self.edges = 0
         self.repairs = []
         self.snap_word = None
+        self.snap_edge = None
         self.trace = []
-        self.trace_base = 0
+        self.trace_base = 1 if self.variant == C.VARIANT_A else 0
+        self.qual_done = 0
         self.interp = None
         self.word_edge = np.zeros(0, dtype=np.int64)
         self.word_plock = np.zeros(0, dtype=np.int64)
@@ -383,6 +397,7 @@ class StreamModel:
             self.regs.count("CNT_SYNC_MISS")
         self.regs.stop_run()
         self.snap_word = None
+        self.snap_edge = None
         self.policy.disable()
 
     def commit(self, mask, word=None, groups=None):
@@ -567,7 +582,8 @@ class StreamModel:
         }
 
     def _status_edges_a(self, last_edge):
-        """Status flags and counters of run edges up to last_edge."""
+        """Status flags, counters, quality and snapshot of run edges up to
+        last_edge, with one trace row per edge."""
         first = self.status_edge_done + 1
         if last_edge < first:
             return
@@ -576,13 +592,26 @@ class StreamModel:
         captured = self.word_edge
         defect_word = np.searchsorted(captured + OFFSET_DEFECT, edges, side="right") - 1
         lock_word = np.searchsorted(captured + EDGE_LOCK_A, edges, side="right") - 1
+        loop_word = np.searchsorted(captured + EDGE_LOOP_A, edges, side="right") - 1
         count_before = np.searchsorted(captured, edges, side="left")
         defect = self.history["defect"]
         freq = self.history["freq_lock"]
         phase = self.history["phase_lock"]
+        rate = self.history["dco"]
+        integrator = self.history["integrator"]
         miss_edges = set((captured[self.history["sync_miss"] > 0] + EDGE_LOOP_A).tolist())
+        rate_init = regs.static["NCO_INIT"]
+
+        # Quality words whose window step falls in these edges
+        qual_stop = max(min(self.back_end.decided, captured.size - DECISION_LAG), self.qual_done)
+        qual_edge = captured[self.qual_done + DECISION_LAG : qual_stop + DECISION_LAG] + OFFSET_QUAL_A
+        power = self.back_end.error_power(self.qual_done, qual_stop).tolist()
+        power_defect = self.back_end.word_defect(self.qual_done, qual_stop).tolist()
+        qual_index = 0
 
         for index, edge in enumerate(edges.tolist()):
+            before = regs.int_status
+            regs.int_status = 0
             word = int(defect_word[index])
             flag_defect = int(defect[word]) if word >= 0 else 0
             word = int(lock_word[index])
@@ -593,7 +622,41 @@ class StreamModel:
             while self.repair_edges and self.repair_edges[0] <= edge:
                 self.repair_edges.popleft()
                 regs.count("CNT_REPAIR")
+            while qual_index < len(power) and qual_edge[qual_index] <= edge:
+                if not power_defect[qual_index]:
+                    regs.quality_word(power[qual_index])
+                qual_index += 1
+
+            if self.snap_edge is not None and self.snap_word is None:
+                pending = int(np.searchsorted(captured + OFFSET_SNAP, self.snap_edge, side="left"))
+                if pending < captured.size:
+                    self.snap_word = pending
+                    self.snap_edge = None
+            if self.snap_word is not None and edge == captured[self.snap_word] + SNAP_DONE:
+                regs.complete_snapshot(self.snapshot_at(self.snap_word))
+                self.snap_word = None
+
+            word = int(loop_word[index])
+            self.trace.append(
+                tuple(regs.counters[name] for name in C.COUNTERS)
+                + (
+                    regs.lock_words,
+                    regs.qual_sum,
+                    regs.qual_count,
+                    regs.freq_lock | (regs.phase_lock << 1) | (regs.defect << 2),
+                    int(rate[word]) if word >= 0 else rate_init,
+                    int(integrator[word]) if word >= 0 else rate_init << 16,
+                    regs.int_status,
+                )
+            )
+            regs.int_status |= before
+
+        self.qual_done += qual_index
         self.status_edge_done = last_edge
+        if len(self.trace) > TRACE_EDGES + 4096:
+            drop = len(self.trace) - TRACE_EDGES
+            del self.trace[:drop]
+            self.trace_base += drop
 
     def sample_positions(self):
         """Q.14 position of every channel sample of the run (variant A)."""
@@ -742,14 +805,21 @@ class StreamModel:
 
     def snapshot_at(self, word):
         """Copy that a snapshot of word n holds, by SNAP register name."""
-        state = self.state_at(word + OFFSET_SNAP)
+        edge = word + OFFSET_SNAP
+        if self.variant == C.VARIANT_A:
+            if word < 0 or word >= self.word_edge.size:
+                return None
+            edge = int(self.word_edge[word]) + OFFSET_SNAP
+        state = self.state_at(edge)
         if state is None:
             return None
         coef = self.back_end.live_coefficients(word, word + 1)[0]
         levels = self.back_end.live_levels(word, word + 1)[0]
         lock = [(state["STATUS"] >> bit) & 1 for bit in range(3)]
         scalars = [state[name] for name in C.SNAP_SCALARS]
-        return snapshot_copy(word, coef, levels, state["DCO"], state["INTEG"], lock, scalars)
+        return snapshot_copy(
+            word, coef, levels, state["DCO"], state["INTEG"], lock, scalars, self.regs.rate_bits
+        )
 
     def _empty_beats(self):
         return {

@@ -287,13 +287,32 @@ def model_status(args, text=""):
     SNAP_NAMES, or 0. text "counters": handle, run; returns 1 and the
     counters in CNT_CLEAR bit order. text "trace": handle, run, first edge, last edge
     (edge e captures word e); returns the row count and per edge the values
-    of TRACE_FIELDS."""
+    of TRACE_FIELDS. In variant A edge e of the testbench captures ADC word
+    e, which is edge e + 1 of the model. text "input_word": handle, run,
+    edge; returns 1 and the first word at the equalizer input in a cycle
+    after that edge, or 0 if the model has not captured it yet. text
+    "input_edge": handle, run, word; returns 1 and the edge after which that
+    word is at the equalizer input, or 0."""
     handle, run = args[:2]
     predictor = _objects[handle]
     model = predictor.model
     stream = _module("stream")
+    variant_a = model.variant == _module("constants").VARIANT_A
+    shift = 1 if variant_a else 0
     if run != predictor.run:
         return [0]
+    if text == "input_word":
+        if not variant_a:
+            return [1, args[2] - stream.OFFSET_SNAP]
+        edges = model.word_edge + stream.OFFSET_SNAP
+        word = int(np.searchsorted(edges, args[2] + shift, side="left"))
+        return [1, word] if word < edges.size else [0]
+    if text == "input_edge":
+        if not variant_a:
+            return [1, args[2] + stream.OFFSET_SNAP]
+        if args[2] < 0 or args[2] >= model.word_edge.size:
+            return [0]
+        return [1, int(model.word_edge[args[2]]) + stream.OFFSET_SNAP - shift]
     if text == "snapshot":
         copy = model.snapshot_at(args[2])
         if copy is None:
@@ -304,7 +323,7 @@ def model_status(args, text=""):
     if text == "trace":
         rows = []
         for edge in range(args[2], args[3] + 1):
-            state = model.state_at(edge)
+            state = model.state_at(edge + shift)
             if state is None:
                 break
             rows.append([int(state[name]) for name in stream.TRACE_FIELDS])

@@ -450,6 +450,67 @@ def test_status_follows_the_channel_words():
     assert registers["WORD_COUNT"] == edges.size
 
 
+def test_snapshot_takes_the_channel_word_at_the_equalizer_input():
+    _, config, words = _channel_run(frames=3)
+    model = StreamModel(dict(config, CNT_DEFECT=7))
+    model.start_run()
+    first = model.push_cycles(words[:1500])
+    take_edge = model.interp.edge_count
+    assert model.write(C.REG["SNAP_CTRL"], 1) == 0
+    assert model.write(C.REG["SNAP_CTRL"], 1) == 1  # TAKE while BUSY
+    rest = model.push_cycles(words[1500:1540])
+    edges = np.concatenate([first["word_edge"], rest["word_edge"]])
+    word = int(np.argmax(edges + C.LAT_COND >= take_edge))
+    registers = model.registers()
+    assert registers["SNAP_STATUS"] == (1 << C.SS_VALID) | (1 << C.SS_SEQ)
+    assert registers["SNAP_WORD"] == word
+    coef = model.live_coefficients(word, word + 1)[0]
+    levels = model.live_levels(word, word + 1)[0]
+    assert [registers["SNAP_COEF%d" % i] for i in range(C.NTAP)] == [v & 0x3FF for v in coef]
+    assert [registers["SNAP_LEVEL%d" % i] for i in range(C.NLEVEL)] == [v & 0xFF for v in levels]
+    # NCO step and integrator loaded by the latest loop step before the copy
+    steps = np.concatenate([first["nco_step"], rest["nco_step"]])
+    loaded = int((edges + EDGE_LOOP_A <= edges[word] + C.LAT_COND).sum()) - 1
+    assert registers["SNAP_DCO"] == steps[loaded]
+    assert registers["SNAP_CNT_DEFECT"] == 7
+    state = model.state_at(int(edges[word]) + C.LAT_COND)
+    assert registers["SNAP_INTEG"] == state["INTEG"]
+    assert (registers["INT_STATUS"] >> C.IRQ_SNAP) & 1
+
+
+def test_snapshot_while_disabled_copies_the_nco_start():
+    _, config, _ = _channel_run(frames=3)
+    model = StreamModel(config)
+    assert model.write(C.REG["SNAP_CTRL"], 1) == 0
+    registers = model.registers()
+    assert registers["SNAP_DCO"] == config["NCO_INIT"]
+    assert registers["SNAP_INTEG"] == config["NCO_INIT"] << 16
+
+
+@pytest.mark.parametrize("log2", [3, 5])
+def test_quality_windows_follow_the_channel_words(log2):
+    _, config, words = _channel_run(frames=3)
+    model = StreamModel(dict(config, QUAL_WINDOW=log2))
+    model.start_run()
+    outs = [model.push_cycles(words[i : i + 400]) for i in range(0, len(words), 400)]
+    edges = np.concatenate([o["word_edge"] for o in outs])
+    last = model.interp.edge_count
+    # word m reaches the window at the edge of word m + 12, 16 edges later
+    due = int((edges[12:] + EDGE_BEAT_A + 2 <= last).sum())
+    power = model.error_power(0, due)
+    kept = power[model.word_defect(0, due) == 0]
+    windows = len(kept) >> log2
+    size = 1 << log2
+    registers = model.registers()
+    assert windows > 4
+    assert registers["QUAL_COUNT"] == windows
+    assert registers["QUAL_SUM"] == int(kept[(windows - 1) * size : windows * size].sum())
+    # one trace row per run edge, edge 1 capturing ADC word 0
+    assert model.state_at(0) is None
+    assert model.state_at(last)["QUAL_COUNT"] == windows
+    assert model.state_at(last + 1) is None
+
+
 # DPI ENTRY POINTS
 def test_bridge_feeds_a_variant_a_run(tmp_path):
     import os
