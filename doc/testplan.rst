@@ -234,7 +234,8 @@ Every run starts the design's registers from random values
        INT_ENABLE, LOCK_WORDS and the counters are untouched. ``rst_n``
        alone with a counter write in flight: the first access after it is
        refused or reads the reset value, and every register of the
-       periphery reads its reset value.
+       periphery reads its reset value. Both cases run at ``pclk`` 200 MHz
+       and 600 MHz.
    * - ``adapt_asym``
      - The extreme asymmetry of the channel notes and its mirror at 20 dB
        and 0 ppm, with the MMSE coefficients and the LMS off. Each channel
@@ -471,9 +472,20 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        100 MHz and 600 MHz, outputs low after it, a write of NCO_INIT in
        the first ``pclk`` cycle after it (refused with no effect, or
        performed once), reset values of INT_ENABLE, WORD_COUNT, NCO_MAX and
-       HWCFG. ``presetn`` alone in mid-traffic at 1.55 Gbit/s with the
-       access abandoned, the first access after it completing and the
-       stream going on. A last run at 0.8 Gbit/s after the resets.
+       HWCFG. ``presetn`` alone in mid-traffic at 1.55 Gbit/s, at ``pclk``
+       100 MHz and 600 MHz, with the access abandoned, the first access
+       after it completing and the stream going on. A last run at
+       0.8 Gbit/s after the resets.
+   * - ``va_status_counters``, ``va_status_snapshot``,
+       ``va_status_quality``, ``va_status_reset``
+     - The status tests of variant S on the variant A binary, with channels
+       at 1.55 Gbit/s and NCO_INIT at the nominal step. The model places
+       the channel words on the run edges, so every read is compared with
+       the model trace of its window as in variant S, and SNAP_WORD counts
+       channel words. The back-to-back TAKE and disable cases run at
+       0.8 Gbit/s, where words come on half of the cycles. The drop run of
+       ``status_counters`` is left out, because the output FIFO of variant A
+       does not drop at every edge.
    * - ``ber-a``
      - Parallel jobs at 1.55 Gbit/s and 20 dB (``BER_A_RATE``), each a
        preamble of 32 frames and then its share of a million counted bits,

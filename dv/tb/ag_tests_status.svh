@@ -28,10 +28,26 @@ virtual class ag_test_status extends ag_test;
   longint base_early[AG_NCNT];
   longint base_late[AG_NCNT];
   logic [31:0] last_copy[SnapValues];
+  int rate_mbps;  // channel rate of the runs, the top rate of the variant
 
   function new(string test_name, virtual ag_core_if core, virtual ag_apb_if apb_port,
                virtual ag_axis_if axis, int unsigned seed_value);
     super.new(test_name, core, apb_port, axis, seed_value);
+    rate_mbps = ag_build::variant_a() ? 1550 : 1600;
+  endfunction
+
+  // RUNS at the rate of the variant. In variant A the NCO starts at the
+  // nominal step of the channel rate.
+  task start_traffic(ag_channel_cfg cfg);
+    if (ag_build::variant_a())
+      env.write_ok(AG_REG_NCO_INIT, 32'((16384 * 1600 + rate_mbps / 2) / rate_mbps));
+    env.start_run(cfg, 15000);
+  endtask
+
+  function ag_channel_cfg status_channel(int unsigned channel_seed, int offset_ppm);
+    ag_channel_cfg cfg;
+    cfg = new(channel_seed, rate_mbps, offset_ppm);
+    return cfg;
   endfunction
 
   static function logic [11:0] snap_address(int index);
@@ -90,14 +106,27 @@ virtual class ag_test_status extends ag_test;
     found = ok && result.size() > 0 && result[0] > 0;
   endtask
 
+  // One value of a variant A edge and word query, -1 if the model has none
+  task model_query(string kind, longint argument, output longint value);
+    ag_vec_t result;
+    bit found;
+    model_call('{argument}, kind, result, found);
+    value = (found && result.size() > 1) ? result[1] : -1;
+    env.check(found, $sformatf("model has no %s for %0d", kind, argument));
+  endtask
+
   // Trace rows of run edges first to last, TraceWidth values each. The
   // model answers once the word of the last edge has been captured.
   task model_trace(longint first, longint last, output ag_vec_t rows, output bit found);
     ag_vec_t result;
+    int hold;
+    hold = 0;
     rows = {};
     if (first < 0) first = 0;
     if (last < first) last = first;
-    while (env.scoreboard.model_ok && env.in_monitor.previous_enable && run_edge() <= last)
+    // The variant A scoreboard holds the latest edges back from the model.
+    if (ag_build::variant_a()) hold = ag_scoreboard_va::HoldEdges + 1;
+    while (env.scoreboard.model_ok && env.in_monitor.previous_enable && run_edge() <= last + hold)
       env.wait_edges(1);
     model_call('{first, last}, "trace", result, found);
     if (!found) begin
@@ -355,25 +384,40 @@ virtual class ag_test_status extends ag_test;
 
   // The word of a TAKE performed at run edge w is w - 3, the word that
   // reaches the equalizer input at w, three edges after its capture.
+  // In variant A the model maps edges to the channel words at the
+  // equalizer input.
   task check_copy(logic [31:0] copy[SnapValues], longint take_first, longint take_last,
                   string what);
     ag_vec_t result;
     ag_vec_t rows;
     longint word;
+    longint low_word;
+    longint high_word;
+    longint input_edge;
     int mismatches;
     bit found;
     word = longint'(copy[SnapWord]);
-    env.check(word >= take_first - 2 && word <= take_last - 3, $sformatf(
+    low_word = take_first - 2;
+    high_word = take_last - 3;
+    input_edge = word + 3;
+    if (ag_build::variant_a()) begin
+      model_trace(take_last, take_last + QualSlack, rows, found);
+      if (!found) return;
+      model_query("input_word", take_first + 1, low_word);
+      model_query("input_word", take_last, high_word);
+      model_query("input_edge", word, input_edge);
+    end
+    env.check(word >= low_word && word <= high_word, $sformatf(
               "%s: SNAP_WORD %0d outside %0d to %0d for a TAKE at run edges %0d to %0d",
               what,
               word,
-              take_first - 2,
-              take_last - 3,
+              low_word,
+              high_word,
               take_first,
               take_last
               ));
     last_copy = copy;
-    model_trace(word + 3 - QualSlack, word + 3 + QualSlack, rows, found);
+    model_trace(input_edge - QualSlack, input_edge + QualSlack, rows, found);
     if (!found) return;
     model_call('{word}, "snapshot", result, found);
     if (!found || result.size() < SnapValues + 1) begin
@@ -437,8 +481,9 @@ endclass
 class ag_test_status_counters extends ag_test_status;
   ag_apb_status_e status_unused;
 
-  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
-    super.new("status_counters", c, a, x, s);
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "status_counters");
+    super.new(test_name, c, a, x, s);
     env.required_covers = '{
         "irq_bit_0",
         "irq_bit_1",
@@ -456,16 +501,32 @@ class ag_test_status_counters extends ag_test_status;
         "clear_during_increments",
         "write_during_increments"
     };
+    // Variant A drops only when its output FIFO is full, so the drop run,
+    // which needs a drop at every edge, is left to variant S.
+    if (ag_build::variant_a())
+      env.required_covers = '{
+          "irq_bit_0",
+          "irq_bit_1",
+          "irq_bit_2",
+          "irq_bit_4",
+          "irq_bit_5",
+          "lock_words_set",
+          "sync_miss_counted",
+          "lock_loss_counted",
+          "no_lock_loss_at_disable",
+          "defect_end_at_disable",
+          "count_at_maximum"
+      };
   endfunction
 
   // Run with a blank burst long enough to lose frequency lock
   task blank_run(int unsigned channel_seed, int blank_bits, output ag_channel_cfg cfg);
-    cfg = new(channel_seed, 1600, 0);
+    cfg = status_channel(channel_seed, 0);
     cfg.snr_mdb = 22000;
     cfg.blank_start = 12000;
     cfg.blank_length = blank_bits;
     cfg.nbits = 12000 + blank_bits + 24000;
-    env.start_run(cfg, 15000);
+    start_traffic(cfg);
   endtask
 
   // EVENTS OF THE LOCK, DEFECT AND SYNC TRACKER
@@ -594,12 +655,12 @@ class ag_test_status_counters extends ag_test_status;
     longint drops_first;
     longint drops_last;
     logic [31:0] value;
-    cfg = new(seed * 10 + 3, 1600, 0);
+    cfg = status_channel(seed * 10 + 3, 0);
     cfg.snr_mdb = 22000;
     cfg.nbits = 40000;
     env.write_ok(AG_REG_CNT_CLEAR, 32'h1 << AG_CC_DROP);
     env.write_ok(AG_REG_INT_STATUS, AllIrqs);
-    env.start_run(cfg, 15000);
+    start_traffic(cfg);
     env.wait_edges(600);
 
     // clear while the counter steps
@@ -715,21 +776,22 @@ class ag_test_status_counters extends ag_test_status;
   virtual task body();
     env.time_limit_fs = 64'd400_000_000_000;
     env.apb.set_frequency_mhz(200);
-    load_mmse(1600);
+    load_mmse(rate_mbps);
     adaptation(1'b0);
     clear_selected();
     commit_interrupt();
     lock_loss_run();
     saturation_run();
     disable_in_defect();
-    drop_run();
+    if (!ag_build::variant_a()) drop_run();
   endtask
 endclass
 
 // SNAPSHOT
 class ag_test_status_snapshot extends ag_test_status;
-  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
-    super.new("status_snapshot", c, a, x, s);
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "status_snapshot");
+    super.new(test_name, c, a, x, s);
     env.required_covers = '{
         "snapshot_compared",
         "snapshot_locked",
@@ -766,7 +828,9 @@ class ag_test_status_snapshot extends ag_test_status;
       expected[AG_NTAP+i] = env.regs.committed[AG_REG_LEVEL0+4*i] & 32'hFF;
     env.read_ok(AG_REG_WORD_COUNT, expected[SnapWord]);
     expected[SnapWord+1] = env.regs.static_value[AG_REG_DCO_INIT] & 32'h3FFF;
-    expected[SnapWord+2] = (env.regs.static_value[AG_REG_DCO_INIT] & 32'h3FFF) << 16;
+    if (ag_build::variant_a())
+      expected[SnapWord+1] = env.regs.static_value[AG_REG_NCO_INIT] & 32'hFFFF;
+    expected[SnapWord+2] = expected[SnapWord+1] << 16;
     expected[SnapWord+3] = 0;
     env.read_ok(AG_REG_LOCK_WORDS, expected[SnapLockWords]);
     for (int i = 0; i < AG_NCNT; i++)
@@ -908,17 +972,17 @@ class ag_test_status_snapshot extends ag_test_status;
     rng = new(seed);
     env.time_limit_fs = 64'd400_000_000_000;
     env.apb.set_frequency_mhz(200);
-    load_mmse(1600);
+    load_mmse(rate_mbps);
     adaptation(1'b0);
     foreach (values[i]) values[i] = 32'(rng.below(1 << 20));
     preset_counters_idle(values);
     idle_snapshot();
 
     // UNDER TRAFFIC, sets fixed between commits
-    cfg = new(seed * 10 + 1, 1600, 20000);
+    cfg = status_channel(seed * 10 + 1, 20000);
     cfg.snr_mdb = 22000;
     cfg.nbits = 100000;
-    env.start_run(cfg, 15000);
+    start_traffic(cfg);
     for (int i = 0; i < 8; i++) begin
       env.wait_edges(200 + rng.below(1200));
       take_and_check($sformatf("snapshot %0d of the fixed run", i));
@@ -932,12 +996,12 @@ class ag_test_status_snapshot extends ag_test_status;
 
     // UNDER TRAFFIC, both loops adapting
     adaptation(1'b1);
-    cfg = new(seed * 10 + 2, 1600, -20000);
+    cfg = status_channel(seed * 10 + 2, -20000);
     cfg.snr_mdb = 22000;
     cfg.blank_start = 9000;
     cfg.blank_length = 3000;
     cfg.nbits = 80000;
-    env.start_run(cfg, 15000);
+    start_traffic(cfg);
     wait_bits(9000 + 1000, cfg);
     take_and_check("snapshot in the blank burst");
     for (int i = 0; i < 6; i++) begin
@@ -948,13 +1012,19 @@ class ag_test_status_snapshot extends ag_test_status;
     stop_run();
     adaptation(1'b0);
 
-    // SLOW CORE CLOCK, so that BUSY spans more APB cycles
-    env.write_ok(AG_REG_DCO_MIN, 0);
-    env.write_ok(AG_REG_DCO_MAX, 0);
+    // SLOW CORE CLOCK, so that BUSY spans more APB cycles. Variant A runs
+    // at its lowest rate instead, where words come on half of the cycles.
     cfg = new(seed * 10 + 3, 800, 0);
     cfg.snr_mdb = 22000;
     cfg.nbits = 80000;
-    env.start_run(cfg, 0);
+    if (ag_build::variant_a()) begin
+      env.write_ok(AG_REG_NCO_INIT, 32'((16384 * 1600 + 400) / 800));
+      env.start_run(cfg, 15000);
+    end else begin
+      env.write_ok(AG_REG_DCO_MIN, 0);
+      env.write_ok(AG_REG_DCO_MAX, 0);
+      env.start_run(cfg, 0);
+    end
     for (int i = 0; i < 6; i++) begin
       env.wait_edges(300 + rng.below(300));
       take_twice();
@@ -972,8 +1042,9 @@ endclass
 
 // QUALITY MEASURE AND LOCK STATE
 class ag_test_status_quality extends ag_test_status;
-  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
-    super.new("status_quality", c, a, x, s);
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "status_quality");
+    super.new(test_name, c, a, x, s);
     env.required_covers = '{
         "quality_sum_compared",
         "quality_over_defect",
@@ -1055,13 +1126,13 @@ class ag_test_status_quality extends ag_test_status;
     longint clear_last;
     bit locked;
     env.write_ok(AG_REG_QUAL_WINDOW, 32'(log2));
-    cfg = new(seed * 10 + log2, 1600, 10000);
+    cfg = status_channel(seed * 10 + log2, 10000);
     cfg.snr_mdb = 20000;
     cfg.blank_start = 14000;
     cfg.blank_length = blank_bits;
     cfg.nbits = int'(run_bits) + 16000;
     env.write_ok(AG_REG_INT_STATUS, AllIrqs);
-    env.start_run(cfg, 15000);
+    start_traffic(cfg);
     env.read_check(AG_REG_QUAL_COUNT, 0, "QUAL_COUNT at the start of a run");
     env.read_check(AG_REG_LOCK_WORDS, 0, "LOCK_WORDS at the start of a run");
     clear_interrupts(clear_first, clear_last);
@@ -1087,10 +1158,10 @@ class ag_test_status_quality extends ag_test_status;
     ag_channel_cfg cfg;
     env.read_ok(AG_REG_QUAL_SUM, sum);
     env.check(sum != 0, "QUAL_SUM zero after a quality run");
-    cfg = new(seed * 10 + 7, 1600, 0);
+    cfg = status_channel(seed * 10 + 7, 0);
     cfg.snr_mdb = 20000;
     cfg.nbits = 20000;
-    env.start_run(cfg, 15000);
+    start_traffic(cfg);
     env.read_check(AG_REG_QUAL_SUM, sum, "QUAL_SUM at the start of the next run");
     env.read_check(AG_REG_QUAL_COUNT, 0, "QUAL_COUNT at the start of the next run");
     env.read_check(AG_REG_LOCK_WORDS, 0, "LOCK_WORDS at the start of the next run");
@@ -1100,7 +1171,7 @@ class ag_test_status_quality extends ag_test_status;
   virtual task body();
     env.time_limit_fs = 64'd400_000_000_000;
     env.apb.set_frequency_mhz(300);
-    load_mmse(1600);
+    load_mmse(rate_mbps);
     adaptation(1'b0);
     quality_run(4, 2000, 30000);
     restart_keeps_sum();
@@ -1112,8 +1183,9 @@ endclass
 
 // RESET OF EACH DOMAIN ALONE
 class ag_test_status_reset extends ag_test_status;
-  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
-    super.new("status_reset", c, a, x, s);
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "status_reset");
+    super.new(test_name, c, a, x, s);
     env.required_covers = '{
         "status_after_presetn",
         "status_after_rst_n",
@@ -1154,11 +1226,11 @@ class ag_test_status_reset extends ag_test_status;
     env.write_ok(AG_REG_QUAL_WINDOW, 32'd6);
     preset_counters_idle(values);
     env.write_ok(AG_REG_INT_ENABLE, 32'h1 << AG_IRQ_QUAL);
-    cfg = new(channel_seed, 1600, 0);
+    cfg = status_channel(channel_seed, 0);
     cfg.snr_mdb = 22000;
     cfg.nbits = 60000;
     env.sink.mode = AG_READY_ALWAYS;
-    env.start_run(cfg, 15000);
+    start_traffic(cfg);
     wait_phase_lock(11000, cfg, locked);
     env.check(locked, "no phase lock before the reset case");
     take_and_check("snapshot before the reset");
@@ -1281,11 +1353,18 @@ class ag_test_status_reset extends ag_test_status;
     env.time_limit_fs = 64'd300_000_000_000;
     env.apb.set_frequency_mhz(200);
     check_reset_values("after the first reset");
-    load_mmse(1600);
+    load_mmse(rate_mbps);
     adaptation(1'b0);
     apb_reset_case();
     core_reset_case();
-    load_mmse(1600);
+    load_mmse(rate_mbps);
+    adaptation(1'b0);
+    apb_reset_case();
+
+    // pclk faster than clk
+    env.apb.set_frequency_mhz(600);
+    core_reset_case();
+    load_mmse(rate_mbps);
     adaptation(1'b0);
     apb_reset_case();
   endtask

@@ -831,13 +831,13 @@ class ag_test_va_reset extends ag_test_va;
     env.read_check(AG_REG_HWCFG + 0, 32'h0100_B401, "HWCFG of variant A");
   endtask
 
-  task apb_reset_case();
+  task apb_reset_case(int pclk_mhz);
     ag_channel_cfg cfg;
     ag_apb_status_e status;
     logic [31:0] value;
     logic [31:0] unused;
     longint resets_before;
-    env.apb.set_frequency_mhz(100);
+    env.apb.set_frequency_mhz(pclk_mhz);
     cfg = new(seed + 5, 1550, 0);
     cfg.snr_mdb = 22000;
     cfg.nbits = bits_for(3000, 1550);
@@ -879,7 +879,8 @@ class ag_test_va_reset extends ag_test_va;
     env.time_limit_fs = 64'd100_000_000_000;
     core_reset_case(100);
     core_reset_case(600);
-    apb_reset_case();
+    apb_reset_case(100);
+    apb_reset_case(600);
 
     // a clean run after the resets
     env.apb.set_frequency_mhz(100);
@@ -1159,6 +1160,10 @@ class ag_test_select_va;
     ag_test_va_ber ber;
     ag_test_va_dco_hold dco_hold;
     ag_test_va_slip slip;
+    ag_test_status_counters status_counters;
+    ag_test_status_snapshot status_snapshot;
+    ag_test_status_quality status_quality;
+    ag_test_status_reset status_reset;
     case (name)
       "va_dco_hold": begin
         dco_hold = new(c, a, x, seed);
@@ -1207,6 +1212,22 @@ class ag_test_select_va;
       "va_slip": begin
         slip = new(c, a, x, seed);
         return slip;
+      end
+      "va_status_counters": begin
+        status_counters = new(c, a, x, seed, name);
+        return status_counters;
+      end
+      "va_status_snapshot": begin
+        status_snapshot = new(c, a, x, seed, name);
+        return status_snapshot;
+      end
+      "va_status_quality": begin
+        status_quality = new(c, a, x, seed, name);
+        return status_quality;
+      end
+      "va_status_reset": begin
+        status_reset = new(c, a, x, seed, name);
+        return status_reset;
       end
       default: return null;
     endcase

@@ -52,7 +52,8 @@ TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_l
 
 # Variant A tests run on their own binary.
 TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
-	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset
+	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset \
+	va_status_counters va_status_snapshot va_status_quality va_status_reset
 
 .PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
 	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
@@ -131,6 +132,10 @@ TB_SEED_va_reset := 52
 TB_SEED_va_dco_hold := 53
 TB_SEED_va_slip := 54
 TB_SEED_va_lock_lost_sync := 55
+TB_SEED_va_status_counters := 56
+TB_SEED_va_status_snapshot := 57
+TB_SEED_va_status_quality := 58
+TB_SEED_va_status_reset := 59
 
 TB_JOBS ?= 2
 
