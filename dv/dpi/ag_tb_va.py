@@ -86,3 +86,27 @@ def beat_arrivals(args, text=""):
     edges = word_edge[first + interp_loop.DECISION_LAG : stop + interp_loop.DECISION_LAG]
     edges = edges + interp_loop.EDGE_BEAT_A
     return [int(edges.size)] + [int(e) for e in edges]
+
+
+def input_words(args, text=""):
+    """Predictor handle, run, first edge, count, lag. A probe sampled at
+    run edge e (edge 0 capturing ADC word 0) shows the channel word that
+    reached the equalizer input lag edges earlier. Returns the number of
+    edges the model has placed, then per edge that word or -1 in a gap."""
+    handle, run, first, count, lag = args[:5]
+    predictor = ag_tb_bridge._objects[handle]
+    if run != predictor.run:
+        return [0]
+    model = predictor.model
+    offset = ag_tb_bridge._module("stream").OFFSET_SNAP
+    # word_edge counts model edges, which run one ahead of the testbench's
+    inputs = model.word_edge + offset - 1
+    pushed = model.interp.edge_count - 1 if model.interp is not None else -1
+    edges = np.arange(first, first + count, dtype=np.int64)
+    edges = edges[edges - lag - offset <= pushed]
+    index = np.searchsorted(inputs, edges - lag, side="left")
+    inside = index < inputs.size
+    found = np.zeros(edges.size, dtype=bool)
+    found[inside] = inputs[index[inside]] == edges[inside] - lag
+    words = np.where(found, index, -1)
+    return [int(edges.size)] + [int(w) for w in words]

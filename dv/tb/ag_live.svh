@@ -8,6 +8,13 @@ typedef struct {
   logic [127:0] value;
 } ag_live_seen_t;
 
+// A probe sample of variant A, by run edge until the model names its word
+typedef struct {
+  int           run;
+  longint       at_edge;
+  logic [127:0] value;
+} ag_live_raw_t;
+
 class ag_live_load;
   int            run;
   longint        word;
@@ -25,7 +32,9 @@ class ag_live_unit;
   int enable_bit;  // ADAPT bit of the loop
   int delay;  // words from a source word to the update it makes
   int offset;  // edges from the capture edge to the probe sample
+  int lag;  // variant A, edges from the equalizer input to the probe sample
   ag_live_seen_t seen[$];
+  ag_live_raw_t raw[$];
 
   // updates since the last load, in the run being compared
   int run;
@@ -100,6 +109,7 @@ class ag_live_checker extends ag_edge_listener;
     regs = mirror;
     coef = new("coefficients", AG_NTAP, AG_COEF_W, 0, AG_GRP_COEF, AG_AD_LMS_EN, DelayLms,
                AG_LAT_COND + 1);
+    coef.lag = 1;
     levels = new(
         "levels",
         AG_NLVL,
@@ -110,6 +120,7 @@ class ag_live_checker extends ag_edge_listener;
         DelayLevel,
         AG_LAT_COND + AG_LAT_EQ + 1
     );
+    levels.lag = AG_LAT_EQ + 1;
     row_run = -1;
   endfunction
 
@@ -123,11 +134,78 @@ class ag_live_checker extends ag_edge_listener;
     longint clock_edge;
     clock_edge = sample.clock_edge;
     if (!active() || !sample.rst_n || !sample.adc_en) return;
+    if (ag_build::variant_a()) begin
+      hold(sample);
+      return;
+    end
     if (!scoreboard.words.exists(clock_edge)) return;
     if (scoreboard.words[clock_edge].word == 0)
       note_load(scoreboard.words[clock_edge].run, 0, 4'hF, regs.bank_list(1'b0));
     record(coef, clock_edge, 128'(sample.coef_live));
     record(levels, clock_edge, sample.levels_live);
+  endfunction
+
+  // VARIANT A. The channel word at a probe depends on the interpolator, so a
+  // sample waits by run edge until the model has placed the words.
+  local function void hold(ag_edge_t sample);
+    ag_live_raw_t item;
+    int run;
+    run = scoreboard.run;
+    if (!scoreboard.run_first_edge.exists(run)) return;
+    item.run = run;
+    item.at_edge = sample.clock_edge - scoreboard.run_first_edge[run];
+    if (item.at_edge == 0) note_load(run, 0, 4'hF, regs.bank_list(1'b0));
+    item.value = 128'(sample.coef_live);
+    coef.raw.push_back(item);
+    item.value = sample.levels_live;
+    levels.raw.push_back(item);
+  endfunction
+
+  local function void place(ag_live_unit unit);
+    ag_vec_t result;
+    bit ok;
+    int run;
+    longint first;
+    int count;
+    while (unit.raw.size() > 0) begin
+      run   = unit.raw[0].run;
+      first = unit.raw[0].at_edge;
+      count = 0;
+      while (count < unit.raw.size() && unit.raw[count].run == run) count++;
+      result = ag_py::call("ag_tb_va.input_words",
+                           '{scoreboard.model_handle, run, first, count, unit.lag}, ok);
+      if (!ok || result.size() < 1 || result.size() != 1 + result[0]) begin
+        scoreboard.model_ok = 1'b0;
+        scoreboard.error("variant A probe words could not be read from the model");
+        return;
+      end
+      if (result[0] == 0 && run == scoreboard.run) return;
+      if (result[0] == 0) begin
+        scoreboard.error($sformatf(
+                         "%0d %s probe samples of run %0d have no word", count, unit.name, run));
+        for (int i = 0; i < count; i++) void'(unit.raw.pop_front());
+        continue;
+      end
+      for (int i = 1; i <= result[0]; i++) begin
+        ag_live_raw_t  item;
+        ag_live_seen_t seen;
+        item = unit.raw.pop_front();
+        if (result[i] < 0) continue;
+        seen.run   = item.run;
+        seen.word  = result[i];
+        seen.value = item.value;
+        unit.seen.push_back(seen);
+        sum(unit, seen);
+      end
+      if (result[0] < count) return;
+    end
+  endfunction
+
+  local function void sum(ag_live_unit unit, ag_live_seen_t item);
+    if (item.run == unit.sum_run && item.word >= unit.sum_from) begin
+      unit.sum_words++;
+      for (int i = 0; i < unit.count; i++) unit.sums[i] += unit.observed(item.value, i);
+    end
   endfunction
 
   local function void record(ag_live_unit unit, longint clock_edge, logic [127:0] value);
@@ -140,10 +218,7 @@ class ag_live_checker extends ag_edge_listener;
     item.word  = scoreboard.words[capture].word;
     item.value = value;
     unit.seen.push_back(item);
-    if (item.run == unit.sum_run && item.word >= unit.sum_from) begin
-      unit.sum_words++;
-      for (int i = 0; i < unit.count; i++) unit.sums[i] += unit.observed(value, i);
-    end
+    sum(unit, item);
   endfunction
 
   // LOADS, at a run start and at a marked word
@@ -207,6 +282,10 @@ class ag_live_checker extends ag_edge_listener;
   // COMPARISON, for every recorded word the model has reached
   function void compare();
     if (!active()) return;
+    if (ag_build::variant_a()) begin
+      place(coef);
+      place(levels);
+    end
     prune();
     forever begin
       int run;
@@ -355,11 +434,11 @@ class ag_live_checker extends ag_edge_listener;
     if (!scoreboard.model_enabled) return;
     compare();
     prune();
-    if (coef.seen.size() + levels.seen.size() > 0)
+    if (coef.seen.size() + levels.seen.size() + coef.raw.size() + levels.raw.size() > 0)
       scoreboard.error($sformatf(
                        "%0d live coefficient and %0d live level sets never got a model answer",
-                       coef.seen.size(),
-                       levels.seen.size()
+                       coef.seen.size() + coef.raw.size(),
+                       levels.seen.size() + levels.raw.size()
                        ));
     if (scoreboard.checked_beats > 0 && (coef.compared == 0 || levels.compared == 0))
       scoreboard.error("no live coefficient or level set was compared with the model");

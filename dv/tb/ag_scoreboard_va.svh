@@ -180,6 +180,7 @@ class ag_scoreboard_va extends ag_scoreboard;
     bank = regs.bank_list(1'b0);
     foreach (bank[i]) item.payload.push_back(bank[i]);
     items.insert(position, item);
+    if (live != null) live.note_load(commit_block_run, word_index, mask, bank);
     flush();
   endfunction
 
@@ -558,6 +559,7 @@ class ag_scoreboard_va extends ag_scoreboard;
             waiting.size(),
             waiting[0].clock_edge
             ));
+    if (live != null) live.finish();
   endfunction
 endclass
 

@@ -34,6 +34,11 @@ virtual class ag_test_status extends ag_test;
                virtual ag_axis_if axis, int unsigned seed_value);
     super.new(test_name, core, apb_port, axis, seed_value);
     rate_mbps = ag_build::variant_a() ? 1550 : 1600;
+    if (env.live == null) begin
+      env.live = new(env.scoreboard, env.regs);
+      env.scoreboard.live = env.live;
+      env.frontend.listeners.push_back(env.live);
+    end
   endfunction
 
   // RUNS at the rate of the variant. In variant A the NCO starts at the

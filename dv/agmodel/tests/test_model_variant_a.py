@@ -547,6 +547,19 @@ def test_bridge_feeds_a_variant_a_run(tmp_path):
     corr = (nco[:, 3] >> 16) & 0xFFFF
     assert np.array_equal(np.where(corr >= 1 << 15, corr - (1 << 16), corr), out["nco_corr"])
 
+    # Probe edges of the testbench, one behind the model's, against the words
+    import ag_tb_va
+
+    run = bridge._objects[handle].run
+    placed = ag_tb_va.input_words([handle, run, 0, 1200, 1])
+    words = np.array(placed[1:])
+    # capture edge of the testbench, then the equalizer input and the lag
+    shown = (out["word_edge"] - 1) + C.LAT_COND + 1
+    assert placed[0] == 1200
+    inside = shown < placed[0]
+    assert words[shown[inside]].tolist() == np.arange(inside.sum()).tolist()
+    assert (words >= 0).sum() == inside.sum()
+
     settings = [3, 1200, 40000, 2, 20000, 50000, 50000, 0, 0]
     channel = bridge.chan_write(settings, str(tmp_path / "va"))
     fixed = bridge.fe_sample_fixed([channel[0], 64])
