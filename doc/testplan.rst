@@ -485,7 +485,10 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        channel words. The back-to-back TAKE and disable cases run at
        0.8 Gbit/s, where words come on half of the cycles. The drop run of
        ``status_counters`` is left out, because the output FIFO of variant A
-       does not drop at every edge.
+       does not drop at every edge. The tests reach the cover points of
+       their variant S versions except ``irq_bit_3``, ``irq_bit_6``,
+       ``clear_during_increments`` and ``write_during_increments`` of that
+       run.
    * - ``ber-a``
      - Parallel jobs at 1.55 Gbit/s and 20 dB (``BER_A_RATE``), each a
        preamble of 32 frames and then its share of a million counted bits,
@@ -561,7 +564,10 @@ Decisions
 - The testbench reads two internal signals, the live coefficients of
   ``ag_eq`` and the live levels of ``ag_lvl``, through ``ag_probe_if``.
   Their expected values still come from the model or from the written
-  registers.
+  registers. In variant A a probe sample waits until the model has placed
+  the channel words on the run edges, and the sample one edge after a
+  word reaches the equalizer input (five edges for the levels) is that
+  word's set. The variant A status tests run this check.
 - ``adapt_asym`` takes its target levels from the floating-point twin and
   the recorded bits, not from the bit-exact model, so the target does not
   share the arithmetic under test. Its first criterion asked for half the

@@ -147,7 +147,7 @@ the build, and the test runner reads this list.
 - Area is far over the budget: 132,820 cells in variant S and 143,947 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
 - A false confirmation of the first spacing (two data candidates within the window) still costs a restart of the frequency, about 8,000 bits. The dev check on the two 9T lengths cannot separate an 8T-8T data pair from the sync at the offsets of the capture range.
 - The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
-- In variant A the model does not yet predict the snapshot, the quality measure and `state_at`, so the status tests and the live coefficient and level probe run in variant S only. The timing recovery checker `ag_tr_chk` describes variant S and is not bound in the variant A build.
+- The timing recovery checker `ag_tr_chk` describes variant S and is not bound in the variant A build. The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
 - `ber-a` runs at 1.55 Gbit/s only.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - Placement, routing, hold and the fast corner (`make pnr`), the gate-level run from X and the coverage target are not set up yet.
