@@ -41,8 +41,8 @@ virtual class ag_test_status extends ag_test;
     end
   endfunction
 
-  // RUNS at the rate of the variant. In variant A the NCO starts at the
-  // nominal step of the channel rate.
+  // RUNS
+  // In variant A the NCO starts at the nominal step of the channel rate.
   task start_traffic(ag_channel_cfg cfg);
     if (ag_build::variant_a())
       env.write_ok(AG_REG_NCO_INIT, 32'((16384 * 1600 + rate_mbps / 2) / rate_mbps));
