@@ -557,7 +557,7 @@ Decisions
   disable while BUSY need two accesses performed closer than the seven
   ``clk`` edges that the handshake leaves between them, so they cannot
   arise through APB in variant S. ``formal-regs`` proves their outcomes
-  and the spacing on ``ag_regs`` (k-induction of depth 20, cover traces
+  and the spacing on ``ag_regs`` (k-induction of depth 24, cover traces
   reaching each collision), and ``ag_regs_chk`` checks the same properties
   in every test. ``status_snapshot`` checks the one outcome that APB
   timing leaves: the later access finds the snapshot done.

@@ -4,8 +4,9 @@ cover
 
 [options]
 prove: mode prove
-# k-induction depth. The induction fails at depth 12 and closes at 20.
-prove: depth 20
+# k-induction depth. The induction closes at depth 20 (not at 12), and
+# depth 24 lets the base case reach the collisions, which need 21 steps.
+prove: depth 24
 cover: mode cover
 # The collisions are first reached at step 21.
 cover: depth 30
