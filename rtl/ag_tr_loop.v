@@ -175,6 +175,7 @@ module ag_tr_loop (
       // NCO OUTPUTS
       reg  [  AG_NCO_W-1:0] tr_step_q;
       reg  [  AG_NCO_W-1:0] tr_corr_q;
+      reg  [ FRAC_BITS-1:0] tr_resid_q;  // fraction dropped from the last spacing
 
       // EVENT STEPS
       // A relative rate error is the same relative step error with the sign
@@ -187,8 +188,9 @@ module ag_tr_loop (
       wire signed [ SUM_W-1:0] tr_prop_wide;
       wire signed [ SUM_W-1:0] tr_term_wide;
       wire signed [ SUM_W-1:0] tr_q2_wide;
-      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [ SUM_W-1:0] tr_resid_wide;
       wire signed [ SUM_W-1:0] tr_raw_sum;
+      /* verilator lint_off UNUSEDSIGNAL */
       wire signed [STEP_W-1:0] tr_corr_next;
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [STEP_W-1:0] tr_raw_step;
@@ -209,7 +211,13 @@ module ag_tr_loop (
       assign tr_prop_wide = {{(SUM_W - ACC_W) {tr_prop_s4[ACC_W-1]}}, tr_prop_s4};
       assign tr_term_wide = {{(SUM_W - ACC_W) {tr_intg_s4[ACC_W-1]}}, tr_intg_s4};
       assign tr_q2_wide = {{(SUM_W - ACC_W) {tr_q2_q[ACC_W-1]}}, tr_q2_q};
-      assign tr_raw_sum = tr_intg_wide - tr_prop_wide;
+      assign tr_resid_wide = $signed({{(SUM_W - FRAC_BITS) {1'b0}}, tr_resid_q});
+
+      // The dropped fraction is carried into the next spacing. A proportional
+      // term of whole units would otherwise never pass the integrator fraction
+      // on to the NCO, and the phase would wander until the integrator crossed
+      // a unit.
+      assign tr_raw_sum = tr_intg_wide - tr_prop_wide + tr_resid_wide;
       assign tr_raw_step = tr_raw_sum[SUM_W-1:FRAC_BITS];
       assign tr_step_now = $signed({{(STEP_W - AG_NCO_W) {1'b0}}, tr_intg_q[INT_W-1:FRAC_BITS]});
       assign tr_corr_next = tr_raw_step - tr_step_now;
@@ -240,6 +248,7 @@ module ag_tr_loop (
           tr_rate_next_q <= AG_NCO_INIT_RESET;
           tr_step_q      <= AG_NCO_INIT_RESET;
           tr_corr_q      <= {AG_NCO_W{1'b0}};
+          tr_resid_q     <= {FRAC_BITS{1'b0}};
           tr_dco_word    <= AG_DCO_INIT_RESET;  // never loads in variant A
           tr_clamp_min   <= 1'b0;
           tr_clamp_max   <= 1'b0;
@@ -252,11 +261,13 @@ module ag_tr_loop (
           tr_rate_next_q <= regs_nco_init;
           tr_step_q      <= regs_nco_init;
           tr_corr_q      <= {AG_NCO_W{1'b0}};
+          tr_resid_q     <= {FRAC_BITS{1'b0}};
           tr_clamp_min   <= 1'b0;
           tr_clamp_max   <= 1'b0;
         end else if (tr_valid_s4) begin
           tr_step_q    <= tr_intg_q[INT_W-1:FRAC_BITS];
           tr_corr_q    <= tr_corr_next[AG_NCO_W-1:0];
+          tr_resid_q   <= tr_raw_sum[FRAC_BITS-1:0];
           tr_clamp_min <= tr_raw_low;
           tr_clamp_max <= tr_raw_high;
           if (tr_freq_lost_s4) begin

@@ -517,6 +517,7 @@ class NcoLoop(TimingLoop):
         self.dco = self.nco_init
         self.nco_step = self.nco_init
         self.nco_corr = 0
+        self.residue = 0
 
     def _start_value(self):
         return self.nco_init
@@ -533,13 +534,17 @@ class NcoLoop(TimingLoop):
         return due
 
     def _loop_step(self, phase_error, defect, due, kp, ki):
+        # The fraction that the spacing drops is carried to the next word.
+        # Without it a KP of 8 or less moves the spacing by whole units, so
+        # the integrator fraction never reaches the NCO and the phase wanders
+        # by up to one unit per spacing until the integrator crosses a unit.
         step = self.integrator >> 16
-        if defect:
-            raw = step
-        else:
-            proportional = -phase_error * (1 << (24 - kp))
+        proportional = 0 if defect else -phase_error * (1 << (24 - kp))
+        total = self.integrator + proportional + self.residue
+        raw = total >> 16
+        self.residue = total & 0xFFFF
+        if not defect:
             integral = -phase_error * (1 << (16 - ki))
-            raw = (self.integrator + proportional) >> 16
             self.integrator = _clampw(
                 self.integrator + integral + due,
                 NCO_ONE * 65536,
