@@ -534,7 +534,7 @@ and ignore writes. Classes:
      - LOOP_GAIN
      - shadow
      - RW
-     - 0xCA8743
+     - 0xCA9743
      - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK,
        [19:16] DC, [23:20] ASYM, each a right shift. Group 2.
    * - 0x284

@@ -275,7 +275,7 @@
 #define AG_NCO_MAX_RESET      0x00008800u
 #define AG_PREFILTER_RESET    0x00000000u
 #define AG_COEF_RESET(i)      ((unsigned)(i) == 5u ? 0x00000080u : 0x00000000u)
-#define AG_LOOP_GAIN_RESET    0x00CA8743u
+#define AG_LOOP_GAIN_RESET    0x00CA9743u
 #define AG_ADAPT_RESET        0x00000362u
 #define AG_QUAL_WINDOW_RESET  12u /* 4,096 words */
 

@@ -182,7 +182,7 @@ def test_register_reset_values():
     assert registers["PREFILTER"] == 0
     assert registers["COEF5"] == 128 and registers["COEF0"] == 0
     assert registers["LEVEL0"] == 0xC0 and registers["LEVEL15"] == 64
-    assert registers["LOOP_GAIN"] == 0xCA8743
+    assert registers["LOOP_GAIN"] == 0xCA9743
     assert registers["ADAPT"] == 0x362
     assert registers["LOCK_CFG"] == 0x64875440
     assert registers["LOCK_TIME"] == 0x22207331

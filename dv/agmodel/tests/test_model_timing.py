@@ -21,7 +21,7 @@ def test_edge_offsets_follow_the_pipeline_table():
 
 
 def test_reset_values_of_the_shared_definitions():
-    assert C.LOOP_GAIN_RESET == 0xCA8743
+    assert C.LOOP_GAIN_RESET == 0xCA9743
     assert C.LOCK_CFG_RESET == 0x64875440
     assert C.LOCK_TIME_RESET == 0x22207331
     assert C.PREFILTER_RESET == 0
