@@ -256,7 +256,9 @@ For each word *n*, in the loop step of the timing notes:
 
    P(n) = -E(n) * 2^(24 - KP)
    G(n) = -E(n) * 2^(16 - KI)
-   raw  = (I + P(n)) >> 16
+   s    = I + P(n) + r
+   raw  = s >> 16
+   r    = s - 65536 * raw
    tr_nco_step = I >> 16
    tr_nco_corr = raw - (I >> 16)
    I    = clampw(I + G(n) + q2, 16384 * 65536, NCO_MAX * 65536)
@@ -264,7 +266,18 @@ For each word *n*, in the loop step of the timing notes:
 The signs are the reverse of variant S, because samples that are late need
 a shorter spacing. ``tr_nco_step`` and ``tr_nco_corr`` use the integrator
 before the update, as the DCO word does, and they load at the edge of the
-loop step. The fine event steps become:
+loop step.
+
+The residue ``r`` (0 to 65535, start value 0) carries the fraction that the
+spacing drops into the next word. It is updated on every valid word and
+kept when frequency lock falls. Without it a KP of 8 or less makes ``P`` a
+whole number of step units, so the fraction of ``I`` never reaches the NCO
+and the phase drifts by up to one unit per spacing until the integrator
+crosses a unit. In the bit-exact model at 1.55 Gbit/s and 0 ppm (four
+channels, 40,000 samples after 20,000 bits) that drift raised the RMS
+timing error from a median of 2.0% to 3.0% of *T*.
+
+The fine event steps become:
 
 .. code-block:: text
 
@@ -277,7 +290,7 @@ A relative frequency change of ``q0·2^-18`` is a relative step change of
 ``-q0·2^-18`` exactly, so the second-order term of variant S is not used.
 
 - For a word with ``def(n)`` set, ``P`` and ``G`` are zero and ``I`` holds,
-  so the spacing is the step alone.
+  so the spacing is the step with the carried fraction.
 - ``tr_clamp_min`` is high for the cycle after a loop step with
   ``raw < 16384``, and ``tr_clamp_max`` for one with ``raw >= 16384`` and
   ``raw > NCO_MAX``. They set STICKY bits 0 and 1.
@@ -286,8 +299,9 @@ A relative frequency change of ``q0·2^-18`` is a relative step change of
 At step 1.0, one unit of ``I >> 16`` is about 6e-5 of the rate, against
 4e-5 for one DCO code at 1.6 GHz. With the same KP and KI the phase gain
 of the loop is about 1.5 times that of variant S at 1.55 Gbit/s, and it
-halves from 1.55 to 0.8 Gbit/s where in variant S it doubles. The
-tracking gains may need to be set one step lower at the top rate.
+halves from 1.55 to 0.8 Gbit/s where in variant S it doubles. The reset
+KI_TRK of 9 keeps the tracking loop damped at 0.8 Gbit/s, where a KI_TRK
+of 8 leaves it ringing (timing notes, section "Gains").
 
 Timing error
 ~~~~~~~~~~~~

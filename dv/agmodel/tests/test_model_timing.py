@@ -699,14 +699,14 @@ def _locked(good, plock=1, loop_gain=C.LOOP_GAIN_RESET):
 def test_middle_gear_from_two_good_syncs(good):
     loop = _locked(good)
     assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 4  # KP_TRK - 1 = 6
-    assert loop.integrator == BASE + 3 * (1 << 9)  # KI_TRK - 1 = 7
+    assert loop.integrator == BASE + 3 * (1 << 8)  # KI_TRK - 1 = 8
 
 
 @pytest.mark.parametrize("good", [6, 15])
 def test_tracking_gains_from_six_good_syncs(good):
     loop = _locked(good)
     assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 2  # KP_TRK = 7
-    assert loop.integrator == BASE + 3 * (1 << 8)  # KI_TRK = 8
+    assert loop.integrator == BASE + 3 * (1 << 7)  # KI_TRK = 9
 
 
 @pytest.mark.parametrize("good", [0, 1])
@@ -742,7 +742,7 @@ def test_gear_follows_good_before_the_word():
     loop._sync_timing = _GoodAt(loop, 0)
     before = loop.integrator
     assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 2
-    assert loop.integrator == before + 3 * (1 << 8)
+    assert loop.integrator == before + 3 * (1 << 7)
 
 
 def test_marked_word_uses_committed_gains():

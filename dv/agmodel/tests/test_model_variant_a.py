@@ -68,6 +68,19 @@ def test_nco_loop_defect_freezes():
     assert loop.integrator == START * 65536
 
 
+def test_nco_loop_carries_the_dropped_fraction():
+    loop = NcoLoop(nco_init=START)
+    loop.integrator = START * 65536 + 0x4000
+    spacings = []
+    for n in range(8):
+        result = loop.step(QUIET, defect=n % 2)
+        assert result["nco_step"] == START
+        spacings.append(result["nco_step"] + result["nco_corr"])
+    # A quarter unit of the integrator shows as one longer spacing in four
+    assert spacings == [START, START, START, START + 1] * 2
+    assert loop.residue == 0
+
+
 def test_nco_loop_clamps_and_flags():
     low = NcoLoop(nco_init=ONE)
     result = low.step(E3)
