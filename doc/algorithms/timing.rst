@@ -571,6 +571,19 @@ at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
 neither may take over straight after the fine event. No gear change moves
 integrator state.
 
+The tracking gains set the steady-state timing error. In lock at 20 dB the
+word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
+eighths per *T* at 1.55 Gbit/s and 3.5 at 0.8 Gbit/s, and its noise is
+white with a standard deviation near 1.8 eighths. From these figures the
+tracking loop with KP_TRK = 7 has a damping factor near 0.75 at 1.55
+Gbit/s and 0.46 at 0.8 Gbit/s for KI_TRK = 9, and near 0.53 and 0.33 for
+KI_TRK = 8. With the carried NCO fraction in place, four channels at 0 ppm
+and 0.8 Gbit/s gave 1.4% to 3.2% of *T* with KI_TRK = 8 and 1.3% to 2.7%
+with 9, so KI_TRK is 9. A KI_TRK of 10 is too slow to take up the
+frequency error that the middle gear leaves, and the tail of a 32,000-bit
+lock run then held a phase offset of up to 6.6% of *T*. We did not
+measure the detector slope of variant S.
+
 While ``regs_enable`` is low the live word loads ``regs_loop_gain`` on
 every cycle. While enabled it loads ``regs_loop_gain`` with the marked word
 when ``regs_commit_mask`` bit 2 (loop gains) is set, and the marked word
@@ -729,8 +742,8 @@ LOOP_GAIN (shadow, group 2), timing fields:
      - 2 codes per eighth
    * - [15:12]
      - KI_TRK
-     - 8
-     - 1/256 code per eighth, per word
+     - 9
+     - 1/512 code per eighth, per word
 
 Detector budget
 ---------------
@@ -915,54 +928,109 @@ fell, and the loops were locked 8,000 bits after the blank.
 Timing error
 ~~~~~~~~~~~~
 
-Steady-state RMS timing error over the last 16,000 samples of 48,000-bit
-runs, from ±4%, with the channel seeds 1 to 5 and the start of the lock
-tests:
+The timing error of variant A is taken on the NCO positions of the
+bit-exact model against the bit instants of the channel. We ran two sets
+of scenarios with the loop as it is now (the carried NCO fraction of the
+interpolator notes and KI_TRK = 9) and with the loop before those two
+changes:
+
+- lock runs, the variant A cases of ``make test-model-targets``: channel
+  seeds 4600 to 4604, 4700 to 4704 and 4800 to 4804 at +4% and -4%, 32,000
+  bits, over the last 16,000 samples;
+- four channels at 0 ppm for every rate, over 40,000 samples after 20,000
+  bits, as ``test-va_timing_rms`` runs them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Variant
-     - Rate
-     - Runs at most 3% of *T*
-     - Median
-     - Largest
-   * - S
-     - 1.6 Gbit/s
-     - 10 of 10
-     - 1.2%
-     - 1.6%
-   * - S
-     - 1.2 Gbit/s
-     - 10 of 10
-     - 1.2%
-     - 1.9%
-   * - S
-     - 0.8 Gbit/s
-     - 10 of 10
+   * - Rate
+     - Scenarios
+     - Median, now
+     - Largest, now
+     - Median, before
+     - Largest, before
+   * - 1.55 Gbit/s
+     - 10 lock runs
+     - 1.7%
+     - 2.5%
+     - 2.5%
+     - 3.5%
+   * - 1.2 Gbit/s
+     - 10 lock runs
      - 1.9%
      - 2.2%
-   * - A
-     - 1.55 Gbit/s
-     - 8 of 10
-     - 2.8%
-     - 3.2%
-   * - A
-     - 1.2 Gbit/s
-     - 8 of 10
+     - 2.5%
+     - 3.1%
+   * - 0.8 Gbit/s
+     - 10 lock runs
+     - 1.5%
+     - 2.9%
+     - 2.3%
+     - 3.0%
+   * - 1.55 Gbit/s
+     - 4 at 0 ppm
+     - 1.8%
+     - 1.9%
+     - 3.0%
+     - 3.1%
+   * - 1.2 Gbit/s
+     - 4 at 0 ppm
+     - 1.6%
+     - 1.7%
      - 2.5%
      - 3.2%
-   * - A
-     - 0.8 Gbit/s
-     - 9 of 10
+   * - 0.8 Gbit/s
+     - 4 at 0 ppm
+     - 1.5%
+     - 2.7%
+     - 1.4%
      - 2.0%
-     - 3.2%
 
-Variant A misses the 3% target on 5 of 30 runs, as it did with the
-previous lock rules (7 of 30, largest 3.7%). The error comes from the
-tracking gains with the interpolator, not from the lock detector. Over
-eighteen runs of 200,000 bits at 0 ppm (three seeds for every rate of both
-variants, 3.6 Mbit in all) phase lock never fell after it was first set.
+Before the change 5 of the 30 lock runs and 3 of the 12 runs at 0 ppm
+missed the 3% target, and now none does. In the testbench, ``make test-
+va_timing_rms`` measures 1.8%, 1.7% and 1.5% at 1.55, 1.2 and 0.8 Gbit/s
+(3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.2% in variant
+S at 1.6 Gbit/s. At 0.8 Gbit/s and 0 ppm the step is exactly 2.0, so there
+the truncated spacing cost nothing and the runs before the change came out
+better. The largest figures left are at 0.8 Gbit/s, where the loop is
+narrowest and the phase detector noisiest (a run that locked late at 6,844
+bits, whose tail still holds part of the middle gear, and one channel at 0
+ppm).
+
+In variant S the change of KI_TRK is the only one. We ran eight lock runs
+per rate (the first four channel seeds of each variant S lock test at +4%
+and -4%, 32,000 bits) and took the last 16,000 samples:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - KI_TRK = 9, median
+     - Largest
+     - KI_TRK = 8, median
+     - Largest
+   * - 1.6 Gbit/s
+     - 1.3%
+     - 1.7%
+     - 1.6%
+     - 2.2%
+   * - 1.2 Gbit/s
+     - 1.6%
+     - 2.3%
+     - 1.7%
+     - 2.2%
+   * - 0.8 Gbit/s
+     - 1.7%
+     - 2.6%
+     - 1.8%
+     - 2.4%
+
+The lock times of the 30 variant A lock runs moved by a frame in 14 runs,
+8 earlier and 6 later, and the slowest is 6,844 bits against 6,840
+before. The lock, slip, asymmetry and blank studies above were run with
+the loop before the change. After it we ran the testbench lock, lost-sync,
+slip and blank tests of both variants again, and they fail in exactly the
+scenarios listed as known issues in the README.
 
 Slip detection
 ~~~~~~~~~~~~~~
