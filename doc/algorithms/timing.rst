@@ -987,15 +987,20 @@ changes:
      - 2.0%
 
 Before the change 5 of the 30 lock runs and 3 of the 12 runs at 0 ppm
-missed the 3% target, and now none does. In the testbench, ``make test-
-va_timing_rms`` measures 1.8%, 1.7% and 1.5% at 1.55, 1.2 and 0.8 Gbit/s
-(3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.2% in variant
-S at 1.6 Gbit/s. At 0.8 Gbit/s and 0 ppm the step is exactly 2.0, so there
-the truncated spacing cost nothing and the runs before the change came out
-better. The largest figures left are at 0.8 Gbit/s, where the loop is
-narrowest and the phase detector noisiest (a run that locked late at 6,844
-bits, whose tail still holds part of the middle gear, and one channel at 0
-ppm).
+missed the 3% target, and now none does. In the testbench, ``make
+test-va_timing_rms`` measures 1.8%, 1.7% and 1.5% at 1.55, 1.2 and 0.8
+Gbit/s (3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.2% in
+variant S at 1.6 Gbit/s.
+
+At 0.8 Gbit/s and 0 ppm the step is exactly 2.0, so there the truncated
+spacing cost nothing and the runs before the change came out better. The
+largest figures left are at 0.8 Gbit/s, where the loop is narrowest and
+least damped (a run that locked late at 6,840 bits, whose tail still holds
+part of the middle gear, and one channel at 0 ppm). Run on to 48,000 bits,
+the four lock runs with the largest figures (0.8 Gbit/s seed 4600 at +4%
+and -4%, 1.55 Gbit/s seed 4802 and 1.2 Gbit/s seed 4704 at +4%) measured
+1.2% to 1.7% over their last 16,000 samples, so most of what is left in the
+32,000-bit runs is the settling after the last gear change.
 
 In variant S the change of KI_TRK is the only one. We ran eight lock runs
 per rate (the first four channel seeds of each variant S lock test at +4%
