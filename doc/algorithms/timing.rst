@@ -1000,7 +1000,10 @@ part of the middle gear, and one channel at 0 ppm). Run on to 48,000 bits,
 the four lock runs with the largest figures (0.8 Gbit/s seed 4600 at +4%
 and -4%, 1.55 Gbit/s seed 4802 and 1.2 Gbit/s seed 4704 at +4%) measured
 1.2% to 1.7% over their last 16,000 samples, so most of what is left in the
-32,000-bit runs is the settling after the last gear change.
+32,000-bit runs is the settling after the last gear change. Twenty more
+lock runs that were not used to choose KI_TRK (seeds 4605 to 4609 at 0.8
+Gbit/s and 4805 to 4809 at 1.55 Gbit/s, +4% and -4%) measured 1.1% to 2.5%
+over the same tail.
 
 In variant S the change of KI_TRK is the only one. We ran eight lock runs
 per rate (the first four channel seeds of each variant S lock test at +4%
