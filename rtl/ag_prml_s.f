@@ -22,6 +22,7 @@ rtl/ag_tr.v
 rtl/ag_bundle_fifo.v
 rtl/ag_eq_grad.v
 rtl/ag_eq_lms.v
+rtl/ag_eq_fir.v
 rtl/ag_eq.v
 rtl/ag_lvl_adapt.v
 rtl/ag_lvl.v
