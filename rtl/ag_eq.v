@@ -14,6 +14,7 @@ module ag_eq (
     vit_valid,
     vit_bits,
     vit_defect,
+    lvl_pair_s1,
     eq_valid_s4,
     eq_word_s4,
     eq_defect_s4,
@@ -21,7 +22,9 @@ module ag_eq (
     eq_coef_live,
     eq_err_valid,
     eq_err_defect,
-    eq_err_sumsq
+    eq_err_sumsq,
+    eq_lvl_word,
+    eq_lvl_bundle
 );
 
   `include "ag_defs.vh"
@@ -40,6 +43,7 @@ module ag_eq (
   input wire vit_valid;
   input wire [AG_NLANE-1:0] vit_bits;
   input wire vit_defect;
+  input wire lvl_pair_s1;
   output wire eq_valid_s4;
   output wire [AG_YWORD_W-1:0] eq_word_s4;
   output wire eq_defect_s4;
@@ -48,28 +52,29 @@ module ag_eq (
   output wire eq_err_valid;
   output wire eq_err_defect;
   output wire [AG_ERRSQ_W-1:0] eq_err_sumsq;
+  output wire [AG_YWORD_W-1:0] eq_lvl_word;  // word m while word m + AG_D_LVL is in stage 1
+  output wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;
 
-  localparam integer HIST_N = AG_NTAP - 1;  // samples kept from earlier words
-  localparam integer HIST_W = HIST_N * AG_CW;
-  localparam integer WINDOW_N = HIST_N + AG_NLANE;
-  localparam integer WINDOW_W = WINDOW_N * AG_CW;
+  localparam integer WINDOW_W = (AG_NTAP - 1 + AG_NLANE) * AG_CW;
   localparam integer GRAD_BUS_W = AG_NTAP * AG_GRAD_W;
 
   // SIDEBAND PIPELINE
-  reg  [           4:1] eq_valid_q;
-  reg  [           4:1] eq_defect_q;
-  reg  [           4:1] eq_marker_q;
+  reg [4:1] eq_valid_q;
+  reg [4:1] eq_defect_q;
+  reg [4:1] eq_marker_q;
 
-  // SAMPLE HISTORY
-  reg  [    HIST_W-1:0] eq_hist_q;  // x[4n-10] in the low byte
-  wire [  WINDOW_W-1:0] eq_window_s0;
-  reg  [  WINDOW_W-1:0] eq_window_s1;
+  // SHARED LINES
+  wire [WINDOW_W-1:0] eq_window_s1;
+  wire [4*AG_CWORD_W-1:0] eq_window_g0;
+  wire [AG_YWORD_W-1:0] eq_y_e0;
+  wire [AG_BUNDLE_W-1:0] eq_fifo_head;
+  wire eq_pair;
 
   // ADAPTATION
   wire [GRAD_BUS_W-1:0] eq_grad;
 
-  // GRADIENT AND ERROR
-  ag_eq_grad u_grad (
+  // WORD LINES AND BUNDLE FIFO
+  ag_eq_line u_line (
       .clk           (clk),
       .rst_n         (rst_n),
       .regs_enable   (regs_enable),
@@ -78,14 +83,34 @@ module ag_eq (
       .eq_stage_valid(eq_valid_q),
       .eq_valid_s4   (eq_valid_s4),
       .eq_word_s4    (eq_word_s4),
-      .lvl_ideal     (lvl_ideal),
       .vit_valid     (vit_valid),
       .vit_bits      (vit_bits),
       .vit_defect    (vit_defect),
-      .eq_grad       (eq_grad),
-      .eq_err_valid  (eq_err_valid),
-      .eq_err_defect (eq_err_defect),
-      .eq_err_sumsq  (eq_err_sumsq)
+      .lvl_pair_s1   (lvl_pair_s1),
+      .eq_pair       (eq_pair),
+      .eq_window_s1  (eq_window_s1),
+      .eq_window_g0  (eq_window_g0),
+      .eq_y_e0       (eq_y_e0),
+      .eq_fifo_head  (eq_fifo_head),
+      .eq_lvl_word   (eq_lvl_word),
+      .eq_lvl_bundle (eq_lvl_bundle)
+  );
+
+  // GRADIENT AND ERROR
+  ag_eq_grad u_grad (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs_enable  (regs_enable),
+      .cond_valid_s3(cond_valid_s3),
+      .eq_pair      (eq_pair),
+      .eq_window_g0 (eq_window_g0),
+      .eq_y_e0      (eq_y_e0),
+      .eq_fifo_head (eq_fifo_head),
+      .lvl_ideal    (lvl_ideal),
+      .eq_grad      (eq_grad),
+      .eq_err_valid (eq_err_valid),
+      .eq_err_defect(eq_err_defect),
+      .eq_err_sumsq (eq_err_sumsq)
   );
 
   // LIVE COEFFICIENTS
@@ -102,26 +127,10 @@ module ag_eq (
       .eq_coef_live    (eq_coef_live)
   );
 
-  // STAGE 1 WINDOW
-  // The live set of a word is computed in the cycle the word is presented, so
-  // the filter registers it next to the window and multiplies one stage on.
-  assign eq_window_s0 = {cond_word_s3, eq_hist_q};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_hist_q <= {HIST_W{1'b0}};
-    end else if (!regs_enable) begin
-      eq_hist_q <= {HIST_W{1'b0}};
-    end else if (cond_valid_s3) begin
-      eq_hist_q <= eq_window_s0[WINDOW_W-1-:HIST_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    eq_window_s1 <= eq_window_s0;
-  end
-
   // FILTER
+  // The live set of a word is computed in the cycle the word is presented, so
+  // the filter registers it and reads the window from the conditioned line,
+  // both one cycle on.
   ag_eq_fir u_fir (
       .clk         (clk),
       .eq_window_s1(eq_window_s1),

@@ -4,14 +4,11 @@ module ag_eq_grad (
     rst_n,
     regs_enable,
     cond_valid_s3,
-    cond_word_s3,
-    eq_stage_valid,
-    eq_valid_s4,
-    eq_word_s4,
+    eq_pair,
+    eq_window_g0,
+    eq_y_e0,
+    eq_fifo_head,
     lvl_ideal,
-    vit_valid,
-    vit_bits,
-    vit_defect,
     eq_grad,
     eq_err_valid,
     eq_err_defect,
@@ -20,18 +17,11 @@ module ag_eq_grad (
 
   `include "ag_defs.vh"
 
-  // Bundle m is paired when word m + PAIR_WORDS is at the input, so that its
-  // gradient is ready one word ahead of word m + AG_D_LMS.
-  localparam integer PAIR_WORDS = AG_D_LMS - 3;
-  localparam integer COUNT_W = 5;
-  localparam integer XLINE_N = PAIR_WORDS + 4;  // gradient window of words m-3 to m, one word later
-  localparam integer YLINE_N = PAIR_WORDS;
-  localparam integer STAGE_N = AG_LAT_EQ;
   localparam integer GRAD_BUS_W = AG_NTAP * AG_GRAD_W;
   localparam integer PROD_W = AG_QERR_W + AG_CW;
   localparam integer ROUNDED_W = AG_ERR_W - AG_QERR_SHIFT + 1;
   localparam integer SQUARE_W = 2 * AG_ERR_W;
-  localparam integer WINDOW_W = 4 * AG_CWORD_W;
+  localparam integer WINDOW_W = 4 * AG_CWORD_W;  // words m-3 to m
   localparam signed [ROUNDED_W-1:0] QERR_MAX = (1 <<< (AG_QERR_W - 1)) - 1;
   localparam signed [ROUNDED_W-1:0] QERR_MIN = -(1 <<< (AG_QERR_W - 1));
   localparam [AG_ERR_W:0] QERR_ROUND = 1 << (AG_QERR_SHIFT - 1);
@@ -40,35 +30,19 @@ module ag_eq_grad (
   input wire rst_n;
   input wire regs_enable;
   input wire cond_valid_s3;
-  input wire [AG_CWORD_W-1:0] cond_word_s3;
-  input wire [STAGE_N-1:0] eq_stage_valid;  // words between the input and eq_word_s4
-  input wire eq_valid_s4;
-  input wire [AG_YWORD_W-1:0] eq_word_s4;
+  input wire eq_pair;  // word m + 25 at the input pairs bundle m
+  input wire [WINDOW_W-1:0] eq_window_g0;  // one word after pairing
+  input wire [AG_YWORD_W-1:0] eq_y_e0;
+  input wire [AG_BUNDLE_W-1:0] eq_fifo_head;
   input wire [AG_LVL_BUS_W-1:0] lvl_ideal;
-  input wire vit_valid;
-  input wire [AG_NLANE-1:0] vit_bits;
-  input wire vit_defect;
   output wire [GRAD_BUS_W-1:0] eq_grad;
   output wire eq_err_valid;
   output wire eq_err_defect;
   output wire [AG_ERRSQ_W-1:0] eq_err_sumsq;
 
-  // WORD CLOCK
+  // PAIRING
   wire                                eq_advance;
-  reg        [           COUNT_W-1:0] eq_run_words_q;
-  wire                                eq_pair;
-
-  // BUNDLE STORAGE
-  wire                                eq_fifo_push;
-  wire       [       AG_BUNDLE_W-1:0] eq_fifo_head;
   reg        [          AG_NLANE-1:0] eq_prev_bits_q;  // decisions of bundle m-1
-
-  // DELAY LINES
-  reg        [XLINE_N*AG_CWORD_W-1:0] eq_xline_q;  // newest word in the low bits
-  reg        [YLINE_N*AG_YWORD_W-1:0] eq_yline_q;
-  reg        [                   2:0] eq_in_flight;
-  reg        [        AG_YWORD_W-1:0] eq_y_e0;
-  wire       [          WINDOW_W-1:0] eq_window_g0;
 
   // ERROR STAGE
   wire       [        2*AG_NLANE-1:0] eq_decisions_e0;
@@ -91,8 +65,6 @@ module ag_eq_grad (
   integer                             level;
   integer                             tap;
   integer                             term;
-  integer                             stage;
-  integer                             position;
   reg        [                   4:0] pattern;
   reg        [             AG_LW-1:0] ideal;
   reg        [          AG_ERR_W-1:0] error;
@@ -112,35 +84,6 @@ module ag_eq_grad (
 
   assign eq_advance = regs_enable & cond_valid_s3;
 
-  // RUN WORD COUNT, saturating once the conditioned line is full
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_run_words_q <= {COUNT_W{1'b0}};
-    end else if (!regs_enable) begin
-      eq_run_words_q <= {COUNT_W{1'b0}};
-    end else if (eq_advance && eq_run_words_q != XLINE_N[COUNT_W-1:0]) begin
-      eq_run_words_q <= eq_run_words_q + 1'b1;
-    end
-  end
-
-  assign eq_pair = eq_advance & (eq_run_words_q >= PAIR_WORDS[COUNT_W-1:0]);
-
-  // BUNDLE FIFO
-  assign eq_fifo_push = regs_enable & vit_valid;
-
-  ag_bundle_fifo #(
-      .WIDTH (AG_BUNDLE_W),
-      .ADDR_W(AG_BUNDLE_FIFO_AW)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (!regs_enable),
-      .push     (eq_fifo_push),
-      .push_data({vit_defect, vit_bits}),
-      .pop      (eq_pair),
-      .head_data(eq_fifo_head)
-  );
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_prev_bits_q <= {AG_NLANE{1'b0}};
@@ -148,37 +91,6 @@ module ag_eq_grad (
       eq_prev_bits_q <= {AG_NLANE{1'b0}};
     end else if (eq_pair) begin
       eq_prev_bits_q <= eq_fifo_head[AG_NLANE-1:0];
-    end
-  end
-
-  // SAMPLE DELAY LINES
-  always @(posedge clk) begin
-    if (cond_valid_s3) begin
-      eq_xline_q <= {eq_xline_q[(XLINE_N-1)*AG_CWORD_W-1:0], cond_word_s3};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (eq_valid_s4) begin
-      eq_yline_q <= {eq_yline_q[(YLINE_N-1)*AG_YWORD_W-1:0], eq_word_s4};
-    end
-  end
-
-  // Words still inside the filter have not reached the equalized line yet, so
-  // the read position of word m moves by their number.
-  always @* begin
-    eq_in_flight = 3'd0;
-    for (stage = 0; stage < STAGE_N; stage = stage + 1) begin
-      eq_in_flight = eq_in_flight + {2'b00, eq_stage_valid[stage]};
-    end
-  end
-
-  always @* begin
-    eq_y_e0 = eq_yline_q[(YLINE_N-1)*AG_YWORD_W+:AG_YWORD_W];
-    for (position = 1; position <= STAGE_N; position = position + 1) begin
-      if (eq_in_flight == position[2:0]) begin
-        eq_y_e0 = eq_yline_q[(YLINE_N-1-position)*AG_YWORD_W+:AG_YWORD_W];
-      end
     end
   end
 
@@ -236,20 +148,6 @@ module ag_eq_grad (
   end
 
   // GRADIENT AND SQUARED ERROR
-  // One word after pairing the line has moved by exactly one word, so words
-  // m-3 to m sit at fixed positions. Entries not yet written in this run
-  // stand for the zero samples before the run.
-  genvar g_slot;
-  generate
-    for (g_slot = 0; g_slot < 4; g_slot = g_slot + 1) begin : g_window
-      localparam integer SLOT_ENTRY = PAIR_WORDS + g_slot;
-
-      assign eq_window_g0[(3-g_slot)*AG_CWORD_W+:AG_CWORD_W] =
-          (eq_run_words_q > SLOT_ENTRY[COUNT_W-1:0]) ?
-          eq_xline_q[SLOT_ENTRY*AG_CWORD_W+:AG_CWORD_W] : {AG_CWORD_W{1'b0}};
-    end
-  endgenerate
-
   always @* begin
     for (tap = 0; tap < AG_NTAP; tap = tap + 1) begin
       grad_sum = {AG_GRAD_W{1'b0}};

@@ -5,15 +5,13 @@ module ag_lvl (
     regs_enable,
     cond_valid_s3,
     cond_marker_s3,
-    eq_valid_s4,
-    eq_word_s4,
+    eq_lvl_word,
+    eq_lvl_bundle,
     regs_level,
     regs_target,
     regs_adapt,
     regs_commit_mask,
-    vit_valid,
-    vit_bits,
-    vit_defect,
+    lvl_pair_s1,
     lvl_levels,
     lvl_ideal
 );
@@ -26,15 +24,13 @@ module ag_lvl (
   input wire regs_enable;
   input wire cond_valid_s3;
   input wire cond_marker_s3;
-  input wire eq_valid_s4;
-  input wire [AG_YWORD_W-1:0] eq_word_s4;
+  input wire [AG_YWORD_W-1:0] eq_lvl_word;
+  input wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;
   input wire [AG_LVL_BUS_W-1:0] regs_level;
   input wire [AG_TARGET_W-1:0] regs_target;
   input wire [AG_ADAPT_W-1:0] regs_adapt;
   input wire [AG_NGRP-1:0] regs_commit_mask;
-  input wire vit_valid;
-  input wire [AG_NLANE-1:0] vit_bits;
-  input wire vit_defect;
+  output wire lvl_pair_s1;
   output wire [AG_LVL_BUS_W-1:0] lvl_levels;
   output wire [AG_LVL_BUS_W-1:0] lvl_ideal;
 
@@ -59,14 +55,12 @@ module ag_lvl (
       .regs_enable     (regs_enable),
       .cond_valid_s3   (cond_valid_s3),
       .cond_marker_s3  (cond_marker_s3),
-      .eq_valid_s4     (eq_valid_s4),
-      .eq_word_s4      (eq_word_s4),
+      .eq_lvl_word     (eq_lvl_word),
+      .eq_lvl_bundle   (eq_lvl_bundle),
       .regs_level      (regs_level),
       .regs_adapt      (regs_adapt),
       .regs_commit_mask(regs_commit_mask),
-      .vit_valid       (vit_valid),
-      .vit_bits        (vit_bits),
-      .vit_defect      (vit_defect),
+      .lvl_pair_s1     (lvl_pair_s1),
       .lvl_levels      (lvl_levels)
   );
 

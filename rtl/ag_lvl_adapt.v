@@ -5,14 +5,12 @@ module ag_lvl_adapt (
     regs_enable,
     cond_valid_s3,
     cond_marker_s3,
-    eq_valid_s4,
-    eq_word_s4,
+    eq_lvl_word,
+    eq_lvl_bundle,
     regs_level,
     regs_adapt,
     regs_commit_mask,
-    vit_valid,
-    vit_bits,
-    vit_defect,
+    lvl_pair_s1,
     lvl_levels
 );
 
@@ -21,7 +19,6 @@ module ag_lvl_adapt (
 
   localparam integer STAGE_N = AG_LAT_EQ;
   localparam integer COUNT_W = 5;
-  localparam integer YLINE_N = AG_D_LVL;
   localparam integer TARGET_W = AG_LVL_ACC_W + 1;  // y * 256 plus the rounding half
   localparam integer FRAC_W = AG_LVL_ACC_W;  // target bits below the shift
   localparam integer PART_W = TARGET_W + 2;  // four lanes on one level
@@ -39,33 +36,23 @@ module ag_lvl_adapt (
   input wire regs_enable;
   input wire cond_valid_s3;
   input wire cond_marker_s3;
-  input wire eq_valid_s4;
-  input wire [AG_YWORD_W-1:0] eq_word_s4;
+  input wire [AG_YWORD_W-1:0] eq_lvl_word;  // word m while word m + AG_D_LVL is in stage 1
+  input wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;  // bundle m, read by lvl_pair_s1
   input wire [AG_LVL_BUS_W-1:0] regs_level;
   input wire [AG_ADAPT_W-1:0] regs_adapt;
   input wire [AG_NGRP-1:0] regs_commit_mask;
-  input wire vit_valid;
-  input wire [AG_NLANE-1:0] vit_bits;
-  input wire vit_defect;
+  output wire lvl_pair_s1;
   output wire [AG_LVL_BUS_W-1:0] lvl_levels;
 
   // WORD POSITION IN THE EQUALIZER
   // The equalizer latency is fixed in cycles, so a copy of the input valid
   // and marker tells where each word is before it reaches eq_word_s4.
-  reg     [               STAGE_N:1] lvl_valid_q;
+  reg     [             STAGE_N-1:1] lvl_valid_q;
   reg     [             STAGE_N-1:1] lvl_marker_q;
   reg     [             COUNT_W-1:0] lvl_run_words_q;
-  wire                               lvl_pair_s1;
 
-  // BUNDLE STORAGE
-  wire                               lvl_fifo_push;
-  wire    [         AG_BUNDLE_W-1:0] lvl_fifo_head;
+  // PAIRED BUNDLE
   reg     [            AG_NLANE-1:0] lvl_prev_bits_q;
-
-  // EQUALIZED DELAY LINE
-  reg     [  YLINE_N*AG_YWORD_W-1:0] lvl_yline_q;  // newest word in the low bits
-  reg     [                     1:0] lvl_in_flight;
-  reg     [          AG_YWORD_W-1:0] lvl_y_s1;
 
   // LIVE ADAPT FIELDS
   wire                               lvl_mark_adapt_s1;
@@ -107,8 +94,6 @@ module ag_lvl_adapt (
 
   integer                            lane;
   integer                            level;
-  integer                            entry;
-  integer                            position;
   integer                            edge_index;
   reg     [                     4:0] pattern;
   reg     [            TARGET_W-1:0] target;
@@ -142,13 +127,13 @@ module ag_lvl_adapt (
   // POSITION IN THE EQUALIZER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lvl_valid_q  <= {STAGE_N{1'b0}};
+      lvl_valid_q  <= {(STAGE_N - 1) {1'b0}};
       lvl_marker_q <= {(STAGE_N - 1) {1'b0}};
     end else if (!regs_enable) begin
-      lvl_valid_q  <= {STAGE_N{1'b0}};
+      lvl_valid_q  <= {(STAGE_N - 1) {1'b0}};
       lvl_marker_q <= {(STAGE_N - 1) {1'b0}};
     end else begin
-      lvl_valid_q  <= {lvl_valid_q[STAGE_N-1:1], cond_valid_s3};
+      lvl_valid_q  <= {lvl_valid_q[STAGE_N-2:1], cond_valid_s3};
       lvl_marker_q <= {lvl_marker_q[STAGE_N-2:1], cond_valid_s3 & cond_marker_s3};
     end
   end
@@ -163,56 +148,18 @@ module ag_lvl_adapt (
     end
   end
 
-  assign lvl_pair_s1   = lvl_valid_q[1] & (lvl_run_words_q == PAIR_WORDS);
+  assign lvl_pair_s1 = lvl_valid_q[1] & (lvl_run_words_q == PAIR_WORDS);
 
-  // BUNDLE FIFO
-  assign lvl_fifo_push = regs_enable & vit_valid;
-
-  ag_bundle_fifo #(
-      .WIDTH (AG_BUNDLE_W),
-      .ADDR_W(AG_BUNDLE_FIFO_AW)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (!regs_enable),
-      .push     (lvl_fifo_push),
-      .push_data({vit_defect, vit_bits}),
-      .pop      (lvl_pair_s1),
-      .head_data(lvl_fifo_head)
-  );
-
+  // PAIRED BUNDLE
+  // The bundle FIFO and the equalized line are those of ag_eq, which reads
+  // word m for the word in stage 1 of the equalizer.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_prev_bits_q <= {AG_NLANE{1'b0}};
     end else if (!regs_enable) begin
       lvl_prev_bits_q <= {AG_NLANE{1'b0}};
     end else if (lvl_pair_s1) begin
-      lvl_prev_bits_q <= lvl_fifo_head[AG_NLANE-1:0];
-    end
-  end
-
-  // EQUALIZED DELAY LINE
-  // Words between stage 1 and eq_word_s4 have not been written yet, so the
-  // read position of word m moves by their number.
-  always @(posedge clk) begin
-    if (eq_valid_s4) begin
-      lvl_yline_q <= {lvl_yline_q[(YLINE_N-1)*AG_YWORD_W-1:0], eq_word_s4};
-    end
-  end
-
-  always @* begin
-    lvl_in_flight = 2'd0;
-    for (entry = 2; entry <= STAGE_N; entry = entry + 1) begin
-      lvl_in_flight = lvl_in_flight + {1'b0, lvl_valid_q[entry]};
-    end
-  end
-
-  always @* begin
-    lvl_y_s1 = lvl_yline_q[(YLINE_N-1)*AG_YWORD_W+:AG_YWORD_W];
-    for (position = 1; position < STAGE_N; position = position + 1) begin
-      if (lvl_in_flight == position[1:0]) begin
-        lvl_y_s1 = lvl_yline_q[(YLINE_N-1-position)*AG_YWORD_W+:AG_YWORD_W];
-      end
+      lvl_prev_bits_q <= eq_lvl_bundle[AG_NLANE-1:0];
     end
   end
 
@@ -234,7 +181,7 @@ module ag_lvl_adapt (
   end
 
   // STAGE 1 LEVEL INDICES
-  assign lvl_decisions_s1 = {lvl_fifo_head[AG_NLANE-1:0], lvl_prev_bits_q};
+  assign lvl_decisions_s1 = {eq_lvl_bundle[AG_NLANE-1:0], lvl_prev_bits_q};
 
   always @* begin
     for (decode_lane = 0; decode_lane < AG_NLANE; decode_lane = decode_lane + 1) begin
@@ -253,11 +200,11 @@ module ag_lvl_adapt (
   end
 
   always @(posedge clk) begin
-    lvl_y_s2        <= lvl_y_s1;
+    lvl_y_s2        <= eq_lvl_word;
     lvl_hot_s2      <= lvl_hot_s1;
     lvl_gain_s2     <= lvl_gain_s1;
     lvl_level_en_s2 <= lvl_level_en_s1;
-    lvl_defect_s2   <= lvl_fifo_head[AG_NLANE];
+    lvl_defect_s2   <= eq_lvl_bundle[AG_NLANE];
   end
 
   // STAGE 2 SHIFTED TARGETS

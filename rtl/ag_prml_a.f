@@ -25,6 +25,7 @@ rtl/ag_tr_sync.v
 rtl/ag_tr_loop.v
 rtl/ag_tr.v
 rtl/ag_bundle_fifo.v
+rtl/ag_eq_line.v
 rtl/ag_eq_grad.v
 rtl/ag_eq_lms.v
 rtl/ag_eq_fir.v

@@ -139,6 +139,9 @@ module ag_prml_top (
   wire                      eq_err_valid;
   wire                      eq_err_defect;
   wire [    AG_ERRSQ_W-1:0] eq_err_sumsq;
+  wire [    AG_YWORD_W-1:0] eq_lvl_word;
+  wire [   AG_BUNDLE_W-1:0] eq_lvl_bundle;
+  wire                      lvl_pair_s1;
 
   // DETECTOR AND OUTPUT
   wire                      vit_valid;
@@ -349,6 +352,7 @@ module ag_prml_top (
       .vit_valid       (vit_valid),
       .vit_bits        (vit_bits),
       .vit_defect      (vit_defect),
+      .lvl_pair_s1     (lvl_pair_s1),
       .eq_valid_s4     (eq_valid_s4),
       .eq_word_s4      (eq_word_s4),
       .eq_defect_s4    (eq_defect_s4),
@@ -356,7 +360,9 @@ module ag_prml_top (
       .eq_coef_live    (eq_coef_live),
       .eq_err_valid    (eq_err_valid),
       .eq_err_defect   (eq_err_defect),
-      .eq_err_sumsq    (eq_err_sumsq)
+      .eq_err_sumsq    (eq_err_sumsq),
+      .eq_lvl_word     (eq_lvl_word),
+      .eq_lvl_bundle   (eq_lvl_bundle)
   );
 
   ag_lvl u_lvl (
@@ -365,15 +371,13 @@ module ag_prml_top (
       .regs_enable     (regs_enable),
       .cond_valid_s3   (cond_valid_s3),
       .cond_marker_s3  (cond_marker_s3),
-      .eq_valid_s4     (eq_valid_s4),
-      .eq_word_s4      (eq_word_s4),
+      .eq_lvl_word     (eq_lvl_word),
+      .eq_lvl_bundle   (eq_lvl_bundle),
       .regs_level      (regs_level),
       .regs_target     (regs_target),
       .regs_adapt      (regs_adapt),
       .regs_commit_mask(regs_commit_mask),
-      .vit_valid       (vit_valid),
-      .vit_bits        (vit_bits),
-      .vit_defect      (vit_defect),
+      .lvl_pair_s1     (lvl_pair_s1),
       .lvl_levels      (lvl_levels),
       .lvl_ideal       (lvl_ideal)
   );

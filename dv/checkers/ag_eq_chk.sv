@@ -31,6 +31,8 @@ module ag_eq_chk #(
     input logic [              7:0] eq_decisions,
     input logic                     eq_fifo_push,
     input logic [ FIFO_COUNT_W-1:0] eq_fifo_count,
+    input logic                     lvl_pair_s1,
+    input logic [ FIFO_COUNT_W-1:0] eq_fifo_lead_count,
     input logic                     eq_load,
     input logic                     eq_apply,
     input logic                     eq_mark_adapt,
@@ -147,5 +149,14 @@ module ag_eq_chk #(
 
   ap_fifo_no_underflow :
   assert property (@(posedge clk) disable iff (!active) eq_pair |-> eq_fifo_count != 0);
+
+  // The level loop reads every bundle through the leading port before the
+  // coefficient loop pops it.
+  ap_fifo_lead_no_underflow :
+  assert property (@(posedge clk) disable iff (!active) lvl_pair_s1 |-> eq_fifo_lead_count != 0);
+
+  ap_fifo_lead_ahead :
+  assert property (@(posedge clk) disable iff (!active)
+      eq_pair |-> eq_fifo_lead_count < eq_fifo_count);
 
 endmodule

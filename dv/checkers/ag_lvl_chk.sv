@@ -6,21 +6,16 @@ module ag_lvl_chk #(
     parameter int ACC_W = 16,
     parameter int TARGET_W = 17,
     parameter int FRAC_W = 16,
-    parameter int GAIN_W = 4,
-    parameter int FIFO_DEPTH = 16,
-    parameter int FIFO_COUNT_W = 5
+    parameter int GAIN_W = 4
 ) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      regs_enable,
-    input logic                      eq_valid_s4,
+    input logic                      cond_valid_s3,
     input logic [       NLVL*LW-1:0] regs_level,
     input logic [       NLVL*LW-1:0] lvl_levels,
-    input logic                      lvl_valid_s4,
     input logic                      lvl_pair_s1,
     input logic [    NLANE*NLVL-1:0] lvl_hot_s1,
-    input logic                      lvl_fifo_push,
-    input logic [  FIFO_COUNT_W-1:0] lvl_fifo_count,
     input logic                      lvl_valid_s3,
     input logic                      lvl_load_s3,
     input logic                      lvl_step_s3,
@@ -46,8 +41,22 @@ module ag_lvl_chk #(
   assign active = rst_n && reset_seen;
 
   // POSITION OF THE WORDS
+  // Stage 3 holds the word that ag_eq puts on eq_word_s4 one cycle later, and
+  // ag_eq_chk checks that latency of the equalizer against the same input.
+  logic [2:0] enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= '0;
+    end else begin
+      enable_q <= {enable_q[1:0], regs_enable};
+    end
+  end
+
   ap_stage_matches_equalizer :
-  assert property (@(posedge clk) disable iff (!active) lvl_valid_s4 == eq_valid_s4);
+  assert property (@(posedge clk) disable iff (!active) &enable_q |-> lvl_valid_s3 == $past(
+      cond_valid_s3, 3
+  ));
 
   // LOADING
   ap_levels_follow_disabled :
@@ -115,13 +124,5 @@ module ag_lvl_chk #(
       update_exact(
       lvl_acc_q, lvl_acc_next, lvl_hot_s3, lvl_high_s3, lvl_low_s3, lvl_gain_s3
   ));
-
-  // BUNDLE FIFO
-  ap_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!active)
-      lvl_fifo_push && !lvl_pair_s1 |-> lvl_fifo_count < FIFO_DEPTH);
-
-  ap_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!active) lvl_pair_s1 |-> lvl_fifo_count != 0);
 
 endmodule
