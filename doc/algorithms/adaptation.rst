@@ -235,13 +235,19 @@ Numbers
 Pipeline
 --------
 
-Each unit writes the bundles of ``ag_vit`` into a FIFO of 16 entries on
-``vit_valid`` and reads bundle *m* when a fixed later word reaches a fixed
-stage. Every stage from the read to the accumulators either advances on
-valid words or moves one cycle at a time together with a word of the
-equalizer pipeline, so which sample meets which decision never depends on
-the cycles between words. The FIFO holds one or two bundles in variant S
-and at most 13 in variant A.
+Both loops take their decisions and samples from one set of storage in
+``ag_eq_line``: a bundle FIFO of 16 entries, the conditioned line and the
+equalized line. The FIFO is written with the bundles of ``ag_vit`` on
+``vit_valid``. It has two read ports, because the level loop reads bundle
+*m* a few words before the coefficient loop does. The level loop takes the
+leading port, and the coefficient loop reads the head and frees the entry.
+Each loop reads bundle *m* when a fixed later word reaches a fixed stage.
+Every stage from the read to the accumulators either advances on valid
+words or moves one cycle at a time together with a word of the equalizer
+pipeline, so which sample meets which decision never depends on the cycles
+between words. In variant S three bundles wait in the FIFO. The checker of
+``ag_eq`` asserts that the FIFO never overflows, that neither port reads an
+empty FIFO and that the head never passes the leading port.
 
 In the coefficient loop, with word *m* on ``cond_word_s3`` in cycle *t*
 and a valid word in every cycle:
@@ -274,7 +280,8 @@ presents word *n*.
 
 The conditioned words wait in a line of 29 words that advances on valid
 input words, and the equalized words in a line of 25 that advances on
-``eq_valid_s4``. Words still inside the filter have not reached the second
+``eq_valid_s4``. The filter reads its window from the newest entries of
+the first line. Words still inside the filter have not reached the second
 line, so the read position moves by their number.
 
 The errors of word *m* also feed the quality measure of the registers.
@@ -305,9 +312,13 @@ In the level loop, with word *m* on ``eq_word_s4`` in cycle *t*:
 
 ``ag_lvl`` follows its words through the equalizer with its own copy of
 the input valid and marker, because the latency of ``ag_eq`` is fixed in
-cycles. The accumulators load or update at the edge before the word
-reaches ``eq_word_s4``, which is the edge that ends the cycle presenting
-word *n* - 1 when words follow without a gap.
+cycles. When its copy shows word *m* + 22 in stage 1, it reads bundle *m*
+from the leading port of the FIFO (``lvl_pair_s1``). In the same cycle
+``ag_eq`` presents ``y`` of word *m* on ``eq_lvl_word``, from the equalized
+line at a position that moves by the words in stages 2 to 4 of the filter.
+The accumulators load or update at the edge before the word reaches
+``eq_word_s4``, which is the edge that ends the cycle presenting word
+*n* - 1 when words follow without a gap.
 
 The level update is one cycle in a loop, so it is rearranged without
 changing its result. With ``T = y(k)·256 + 2^(s-1)``, or ``y(k)·256`` for

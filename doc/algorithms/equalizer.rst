@@ -102,8 +102,8 @@ Pipeline
    * - Stage
      - Work
    * - 1
-     - the input word with the ten stored samples, and the live set of the
-       word
+     - the 14 samples of the window, read from the conditioned line, and the
+       live set of the word
    * - 2
      - 44 products of 8 x 10 bits
    * - 3
@@ -113,14 +113,22 @@ Pipeline
        shift, saturation, output register
 
 The live set of a word is formed in the cycle in which the word enters (a
-commit load or an LMS update) and registered in stage 1 next to the
-samples, so a new set takes effect on its word without a pipeline bubble.
+commit load or an LMS update) and registered in stage 1, so a new set takes
+effect on its word without a pipeline bubble.
+
+The filter itself (stages 1 to 4) is ``ag_eq_fir``. It keeps no samples of
+its own. The conditioned line of ``ag_eq_line``, which the coefficient loop
+needs anyway, holds the word that has just entered and the words before it,
+so stage 1 reads the window from the line's newest four entries. An entry
+not yet written in the current run reads as zero, which gives the zero
+samples before the run.
 
 Disable
 -------
 
 The edge that ends a cycle with ``regs_enable`` low (``adc_en`` low)
-clears the valid bits, the defect and marker flags and the stored words.
+clears the valid bits, the defect and marker flags and the run word count.
 Words in flight are lost, and the next run starts with a zero sample
-history. The data registers of the pipeline are not cleared, because no
-valid word reads them.
+history because the cleared count masks every entry of the conditioned
+line. The data registers of the pipeline and the lines are not cleared,
+because no valid word reads them.
