@@ -107,7 +107,7 @@ in the unit.
    * - ``ag_regs``
      - 13,398
      - 2,340
-     - 759.4
+     - 824.4
      -
    * - ``ag_cond``
      - 4,176
@@ -115,63 +115,68 @@ in the unit.
      - 1,208.1
      -
    * - ``ag_tr``
-     - 12,665
+     - 12,779
      - 512
-     - 678.3
+     - 800.1
      -
    * - ``ag_eq``
-     - 64,327
-     - 4,375
-     - 805.4
+     - 64,335
+     - 4,187
+     - 838.2
      - 25,000 with LMS
    * - ``ag_lvl``
-     - 16,214
-     - 1,490
-     - 728.8
+     - 13,069
+     - 697
+     - 668.2
      -
    * - ``ag_vit``
-     - 21,529
+     - 22,575
      - 1,243
-     - 1,127.1
+     - 1,089.0
      - 18,000
    * - ``ag_out``
      - 152
      - 27
-     - 1,674.1
+     - 1,674.3
      -
    * - top level
      - 10
      - 4
-     - 1,550.1
+     - 1,554.3
      -
    * - Total
-     - 132,820
-     - 10,418
-     - 678.3
+     - 130,843
+     - 9,437
+     - 668.2
      - 65,000
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,128.6 ps of slack. The worst path of the design is the event step of
-``ag_tr`` from ``q0`` through its square to ``q1`` (678.3 ps of slack),
-followed by the level accumulator loop of ``ag_lvl``, from an accumulator
-through its shift, the borrow compare and the sum back to the accumulator
-(728.8 ps of slack). The coefficient
+1,093.3 ps of slack. The worst path of the design is stage 2 of
+``ag_lvl``, from the live LEVEL shift through the shifted targets into the
+sums of levels 0 and 15 (668.2 ps of slack). The event step of ``ag_tr``
+from ``q0`` through its square to ``q1`` has 800.1 ps. The coefficient
 accumulators of ``ag_eq`` subtract both scaled updates before the marker
 of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
-(805.4 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
-has 759.4 ps.
+(838.2 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
+has 824.4 ps.
 
-The total is over the cell budget of the architecture by 67,820 cells.
-``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,327 with the LMS,
-which includes the delay lines of 29 conditioned and 25 equalized words
-that the gaps of variant A need. ``ag_lvl`` grew from 1,982 to 16,390
-cells with the 16 one-cycle level loops and its own delay line of 22
-words. Runs on the same ``ag_vit`` source, with other units changed in
-between, gave between 21,529 and 26,317 cells for it, so counts should be
-compared with that spread in mind.
+The total is over the cell budget of the architecture by 65,843 cells.
+``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,335 with the LMS.
+Its 4,187 registers include the one conditioned line of 29 words and the
+one equalized line of 25 words that the gaps of variant A need. Both loops
+and the filter read these lines, and both loops read one bundle FIFO, so
+``ag_lvl`` keeps no delay line of its own. It grew from 1,982 to 13,069 cells
+with the 16 one-cycle level loops. Before the lines were shared,
+``ag_lvl`` had 16,214 cells and 1,490 registers and ``ag_eq`` 64,327 cells
+and 4,375 registers. ``ag_eq`` kept its size because the 188 registers of
+the filter window that it no longer needs are offset by the read of the
+level loop and the second FIFO port, which moved into it. Runs on the
+same ``ag_vit`` source, with other units changed in between, gave between
+21,529 and 26,317 cells for it, so counts should be compared with that
+spread in mind.
 
 The netlist has no latch. Registers without a reset are the data pipelines
 of ``ag_eq`` and ``ag_vit``, the path metrics and survivors of ``ag_vit``
@@ -187,16 +192,16 @@ control flop that is reset and that the disabled state clears.
    * - Registers
      - Qualified by
      - Why the value is never used before it is written
-   * - Bundle FIFO storage of ``ag_eq`` and ``ag_lvl`` (``fifo_data_q``, 80
-       bits each)
-     - ``fifo_count_q``
+   * - Bundle FIFO storage of ``ag_eq_line`` (``fifo_data_q``, 80 bits),
+       read by both loops
+     - ``eq_run_words_q``, ``lvl_run_words_q``
      - An entry is read only after a push has written it.
-   * - Conditioned delay line (``eq_xline_q``, 29 words)
+   * - Conditioned delay line (``eq_xline_q``, 29 words), read by the filter
+       and the gradient
      - ``eq_run_words_q``
      - An entry not yet written in the current run is read as zero, which
        gives the zero samples before the run.
-   * - Equalized delay lines (``eq_yline_q``, 25 words, ``lvl_yline_q``,
-       22 words)
+   * - Equalized delay line (``eq_yline_q``, 25 words), read by both loops
      - ``eq_run_words_q``, ``lvl_run_words_q``
      - A word is read only when its bundle is paired, after the word has
        been written.
@@ -214,7 +219,7 @@ control flop that is reset and that the disabled state clears.
    * - Stages 1 to 3 of ``ag_lvl_adapt`` (``lvl_*_s2``, ``lvl_*_s3``)
      - ``lvl_valid_q``, ``lvl_load_words_q``
      - A level changes only for a valid word 22 words after the last load.
-   * - Stage 1 of the filter (``eq_window_s1``, ``eq_coef_s1``)
+   * - Stage 1 of the filter (``eq_coef_s1``)
      - ``eq_valid_q``
      - Written every cycle, as the later filter stages.
 

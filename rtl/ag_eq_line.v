@@ -66,7 +66,9 @@ module ag_eq_line (
   reg     [        AG_YWORD_W-1:0] eq_lvl_read;
 
   integer                          stage;
+  integer                          lvl_stage;
   integer                          position;
+  integer                          lvl_position;
 
   assign eq_advance = regs_enable & cond_valid_s3;
 
@@ -159,8 +161,8 @@ module ag_eq_line (
 
   always @* begin
     eq_lvl_in_flight = 3'd0;
-    for (stage = 1; stage < STAGE_N; stage = stage + 1) begin
-      eq_lvl_in_flight = eq_lvl_in_flight + {2'b00, eq_stage_valid[stage]};
+    for (lvl_stage = 1; lvl_stage < STAGE_N; lvl_stage = lvl_stage + 1) begin
+      eq_lvl_in_flight = eq_lvl_in_flight + {2'b00, eq_stage_valid[lvl_stage]};
     end
   end
 
@@ -175,9 +177,9 @@ module ag_eq_line (
 
   always @* begin
     eq_lvl_read = eq_yline_q[(AG_D_LVL-1)*AG_YWORD_W+:AG_YWORD_W];
-    for (position = 1; position < STAGE_N; position = position + 1) begin
-      if (eq_lvl_in_flight == position[2:0]) begin
-        eq_lvl_read = eq_yline_q[(AG_D_LVL-1-position)*AG_YWORD_W+:AG_YWORD_W];
+    for (lvl_position = 1; lvl_position < STAGE_N; lvl_position = lvl_position + 1) begin
+      if (eq_lvl_in_flight == lvl_position[2:0]) begin
+        eq_lvl_read = eq_yline_q[(AG_D_LVL-1-lvl_position)*AG_YWORD_W+:AG_YWORD_W];
       end
     end
   end
