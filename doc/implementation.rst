@@ -273,12 +273,12 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - ``ag_regs``
      - 13,205
      - 2,340
-     - 832.3
+     - 906.3
      -
    * - ``ag_interp``
-     - 10,242
+     - 10,010
      - 421
-     - 750.9
+     - 760.0
      - 5,000
    * - ``ag_cond``
      - 4,176
@@ -286,24 +286,24 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 1,208.1
      -
    * - ``ag_tr``
-     - 11,682
+     - 11,492
      - 518
-     - 845.7
+     - 834.2
      -
    * - ``ag_eq``
-     - 64,327
-     - 4,375
-     - 877.3
+     - 64,335
+     - 4,187
+     - 919.8
      - 25,000 with LMS
    * - ``ag_lvl``
-     - 16,390
-     - 1,490
-     - 636.0
+     - 13,069
+     - 697
+     - 668.2
      -
    * - ``ag_vit``
-     - 22,997
+     - 24,875
      - 1,243
-     - 1,071.9
+     - 1,091.9
      - 18,000
    * - ``ag_out``
      - 555
@@ -313,17 +313,17 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,603.1
+     - 1,613.5
      -
    * - Total
-     - 143,947
+     - 142,090
      -
-     - 636.0
+     - 668.2
      - 65,000
 
-The worst path is the level loop of ``ag_lvl``. The worst path into
-``ag_interp`` starts at the NCO step register of ``ag_tr`` and ends at the
-NCO phase register, with 751 ps of slack. The ACS loop has 1,072 ps of
+The worst path is stage 2 of ``ag_lvl``, as in variant S. The worst path
+into ``ag_interp`` starts at the NCO step register of ``ag_tr`` and ends at
+the NCO phase register, with 760 ps of slack. The ACS loop has 1,099 ps of
 slack. ``ag_interp`` is about twice its budget, and ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
