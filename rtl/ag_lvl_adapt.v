@@ -151,8 +151,8 @@ module ag_lvl_adapt (
   assign lvl_pair_s1 = lvl_valid_q[1] & (lvl_run_words_q == PAIR_WORDS);
 
   // PAIRED BUNDLE
-  // The bundle FIFO and the equalized line are those of ag_eq, which reads
-  // word m for the word in stage 1 of the equalizer.
+  // The bundle FIFO and the equalized line are kept in ag_eq, which presents
+  // bundle m and word m while word m + AG_D_LVL is in stage 1.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_prev_bits_q <= {AG_NLANE{1'b0}};
