@@ -108,4 +108,38 @@ module ag_apb_chk (
   cover property (@(posedge pclk) disable iff (!presetn)
       psel && apb_ready_s && apb_ack_s && !apb_req && !pready);
 
+  // TEST PLAN COVER POINTS
+  logic first_after_core_reset;
+
+  // Set when the core is ready again after a core reset, cleared by the next answer.
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      first_after_core_reset <= 1'b0;
+    end else if ($rose(apb_ready_s)) begin
+      first_after_core_reset <= 1'b1;
+    end else if (pready) begin
+      first_after_core_reset <= 1'b0;
+    end
+  end
+
+  apb_read_error :
+  cover property (@(posedge pclk) disable iff (!presetn) pready && pslverr && !pwrite);
+
+  apb_write_error :
+  cover property (@(posedge pclk) disable iff (!presetn) pready && pslverr && pwrite);
+
+  apb_abandoned_by_presetn :
+  cover property (@(posedge pclk) !presetn && $past(presetn) && $past(psel));
+
+  core_reset_access_in_flight :
+  cover property (@(posedge pclk) disable iff (!presetn) psel && $fell(apb_ready_s));
+
+  first_access_after_core_reset_ok :
+  cover property (@(posedge pclk) disable iff (!presetn)
+      first_after_core_reset && pready && !pslverr);
+
+  first_access_after_core_reset_error :
+  cover property (@(posedge pclk) disable iff (!presetn)
+      first_after_core_reset && pready && pslverr);
+
 endmodule

@@ -52,6 +52,13 @@ module ag_eq_chk #(
 
   assign active = rst_n && reset_seen;
 
+  // TEST PLAN COVER POINTS
+  live_coefficients_adapted :
+  cover property (@(posedge clk) disable iff (!active) eq_apply && eq_acc_next != eq_acc_q);
+
+  live_coefficients_frozen_by_defect :
+  cover property (@(posedge clk) disable iff (!active) eq_err_valid && eq_err_defect);
+
   logic [LAT-1:0] enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -152,4 +152,56 @@ module ag_interp_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       interp_valid_s2 && interp_count_s2 == 4 && interp_held == 3);
 
+  // TEST PLAN COVER POINTS
+  logic               count_seen_q;
+  logic [COUNT_W-1:0] count_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_seen_q <= 1'b0;
+      count_last_q <= '0;
+    end else if (!regs_enable) begin
+      count_seen_q <= 1'b0;
+    end else if (interp_valid_s2) begin
+      count_seen_q <= 1'b1;
+      count_last_q <= interp_count_s2;
+    end
+  end
+
+  va_count_down_fill_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 < count_last_q && interp_held == 0);
+
+  va_count_down_fill_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 < count_last_q && interp_held == 1);
+
+  va_count_down_fill_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 < count_last_q && interp_held == 2);
+
+  va_count_down_fill_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 < count_last_q && interp_held == 3);
+
+  va_count_up_fill_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 > count_last_q && interp_held == 0);
+
+  va_count_up_fill_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 > count_last_q && interp_held == 1);
+
+  va_count_up_fill_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 > count_last_q && interp_held == 2);
+
+  va_count_up_fill_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 > count_last_q && interp_held == 3);
+
+  va_four_after_fewer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      interp_valid_s2 && count_seen_q && interp_count_s2 == 4 && count_last_q < 4);
+
 endmodule

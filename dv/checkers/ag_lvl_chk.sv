@@ -45,6 +45,28 @@ module ag_lvl_chk #(
 
   assign active = rst_n && reset_seen;
 
+  // TEST PLAN COVER POINTS
+  logic level_at_limit;
+
+  always_comb begin
+    level_at_limit = 1'b0;
+    for (int level = 0; level < NLVL; level++) begin
+      if (lvl_acc_q[level*ACC_W+:ACC_W] == {1'b0, {(ACC_W - 1) {1'b1}}} ||
+          lvl_acc_q[level*ACC_W+:ACC_W] == {1'b1, {(ACC_W - 1) {1'b0}}})
+        level_at_limit = 1'b1;
+    end
+  end
+
+  live_levels_adapted :
+  cover property (@(posedge clk) disable iff (!active)
+      lvl_step_s3 && !lvl_load_s3 && lvl_acc_next != lvl_acc_q);
+
+  live_levels_frozen_by_defect :
+  cover property (@(posedge clk) disable iff (!active) lvl_valid_s3 && lvl_defect_s3);
+
+  commit_on_saturated_word :
+  cover property (@(posedge clk) disable iff (!active) lvl_load_s3 && level_at_limit);
+
   // POSITION OF THE WORDS
   ap_stage_matches_equalizer :
   assert property (@(posedge clk) disable iff (!active) lvl_valid_s4 == eq_valid_s4);

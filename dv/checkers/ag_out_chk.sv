@@ -199,4 +199,40 @@ module ag_out_chk #(
     end
   endgenerate
 
+  // TEST PLAN COVER POINTS
+  logic stall;
+
+  assign stall = m_axis_tvalid && !m_axis_tready;
+
+  gap_beat :
+  cover property (@(posedge clk) disable iff (!active) new_beat && gap);
+
+  gap_count_saturated :
+  cover property (@(posedge clk) disable iff (!active) new_beat && count == 8'hFF);
+
+  commit_moved_to_gap_beat :
+  cover property (@(posedge clk) disable iff (!active) arrive && !out_drop && drop_commit_q);
+
+  first_beat_of_run_behind_held_beat :
+  cover property (@(posedge clk) disable iff (!active) arrive && stall && beat_old);
+
+  disable_with_held_beat :
+  cover property (@(posedge clk) disable iff (!active) $fell(regs_enable) && stall);
+
+  commit_beat :
+  cover property (@(posedge clk) disable iff (!active) new_beat && m_axis_tuser[TU_COMMIT]);
+
+  defect_beat :
+  cover property (@(posedge clk) disable iff (!active) new_beat && m_axis_tuser[TU_DEFECT]);
+
+  locked_beat :
+  cover property (@(posedge clk) disable iff (!active) new_beat && !m_axis_tuser[TU_NOLOCK]);
+
+  stall_cycle :
+  cover property (@(posedge clk) disable iff (!active) stall);
+
+  // The reset is asynchronous, so the edge that sees it low looks back at the run.
+  core_reset_in_run :
+  cover property (@(posedge clk) reset_seen && !rst_n && $past(rst_n) && $past(regs_enable));
+
 endmodule

@@ -68,6 +68,8 @@ module ag_regs_chk (
     input logic [540:0] snap_source
 );
 
+  `include "ag_regmap.vh"
+
   localparam int IRQ_LOCK_GAIN = 0;
   localparam int IRQ_DEFECT_START = 1;
   localparam int IRQ_DEFECT_END = 2;
@@ -475,5 +477,94 @@ module ag_regs_chk (
 
   cp_lock_loss :
   cover property (@(posedge clk) disable iff (!active) $rose(status_int[IRQ_LOCK_LOSS]));
+
+  // TEST PLAN COVER POINTS
+  localparam int CNT_SYNC_MISS = 3;
+  localparam int CNT_LOCK_LOSS = 4;
+
+  logic [NCNT-1:0] count_full;
+
+  for (genvar i = 0; i < NCNT; i++) begin : g_full
+    assign count_full[i] = &status_cnt[i*32+:32];
+  end
+
+  commit_under_traffic :
+  cover property (@(posedge clk) disable iff (!active) regs_commit_wr && regs_enable);
+
+  commit_refused_while_pending :
+  cover property (@(posedge clk) disable iff (!active)
+      regs_access && apb_write && apb_addr == AG_REG_COMMIT && regs_error && regs_pending);
+
+  irq_bit_0 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[0]));
+
+  irq_bit_1 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[1]));
+
+  irq_bit_2 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[2]));
+
+  irq_bit_3 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[3]));
+
+  irq_bit_4 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[4]));
+
+  irq_bit_5 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[5]));
+
+  irq_bit_6 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[6]));
+
+  irq_bit_7 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[7]));
+
+  irq_bit_8 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[8]));
+
+  sync_miss_counted :
+  cover property (@(posedge clk) disable iff (!active) status_count_event[CNT_SYNC_MISS]);
+
+  lock_loss_counted :
+  cover property (@(posedge clk) disable iff (!active) status_count_event[CNT_LOCK_LOSS]);
+
+  no_lock_loss_at_disable :
+  cover property (@(posedge clk) disable iff (!active) regs_enable_fall && tr_phase_lock);
+
+  defect_end_at_disable :
+  cover property (@(posedge clk) disable iff (!active) regs_enable_fall && cond_defect);
+
+  count_at_maximum :
+  cover property (@(posedge clk) disable iff (!active) |(status_count_event & count_full));
+
+  clear_during_increments :
+  cover property (@(posedge clk) disable iff (!active) |(status_count_event & status_count_clear));
+
+  write_during_increments :
+  cover property (@(posedge clk) disable iff (!active) |(status_count_event & status_count_wr));
+
+  lock_words_set :
+  cover property (@(posedge clk) disable iff (!active) regs_lock_words != $past(
+      regs_lock_words
+  ) && regs_lock_words != 32'd0);
+
+  snapshot_idle :
+  cover property (@(posedge clk) disable iff (!active) snap_take && !regs_enable);
+
+  snapshot_locked :
+  cover property (@(posedge clk) disable iff (!active) snap_replace_run && tr_phase_lock);
+
+  snapshot_lock_words :
+  cover property (@(posedge clk) disable iff (!active)
+      snap_replace_run && regs_lock_words != 32'd0);
+
+  snapshot_in_defect :
+  cover property (@(posedge clk) disable iff (!active) snap_replace_run && cond_defect);
+
+  snapshot_abandoned :
+  cover property (@(posedge clk) disable iff (!active) snap_busy && regs_enable_fall);
+
+  quality_over_defect :
+  cover property (@(posedge clk) disable iff (!active) qual_done && cond_defect);
 
 endmodule
