@@ -16,4 +16,5 @@ package ag_tb_pkg;
   `include "ag_tests_adapt.svh"
   `include "ag_tests_status.svh"
   `include "ag_tests_va.svh"
+  `include "ag_tests_cov.svh"
 endpackage

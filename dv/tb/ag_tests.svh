@@ -1526,6 +1526,7 @@ typedef class ag_test_status_snapshot;
 typedef class ag_test_status_quality;
 typedef class ag_test_status_reset;
 typedef class ag_test_select_va;
+typedef class ag_test_select_cov;
 
 // TEST SELECTION
 class ag_test_select;
@@ -1651,7 +1652,7 @@ class ag_test_select;
         status_reset = new(c, a, x, seed);
         return status_reset;
       end
-      default: return ag_test_select_va::create(test_name(), c, a, x, seed);
+      default: return ag_test_select_cov::create(test_name(), c, a, x, seed);
     endcase
   endfunction
 endclass

@@ -48,11 +48,12 @@ TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
 	timing_rms latency backpressure commit blank asym reset apb_errors \
 	adapt_asym adapt_commit adapt_restart \
-	status_counters status_snapshot status_quality status_reset
+	status_counters status_snapshot status_quality status_reset \
+	cov_slip cov_config cov_commit_groups
 
 # Variant A tests run on their own binary.
 TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
-	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset
+	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset cov_va_slow
 
 .PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
 	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
@@ -115,6 +116,9 @@ TB_SEED_status_counters := 31
 TB_SEED_status_snapshot := 32
 TB_SEED_status_quality := 33
 TB_SEED_status_reset := 34
+TB_SEED_cov_slip := 15
+TB_SEED_cov_config := 61
+TB_SEED_cov_commit_groups := 62
 
 TB_SEED_va_fe_equal := 41
 TB_SEED_va_e2e_800 := 42
@@ -131,6 +135,7 @@ TB_SEED_va_reset := 52
 TB_SEED_va_dco_hold := 53
 TB_SEED_va_slip := 54
 TB_SEED_va_lock_lost_sync := 55
+TB_SEED_cov_va_slow := 63
 
 TB_JOBS ?= 2
 
