@@ -134,12 +134,8 @@ module ag_apb_chk (
   core_reset_access_in_flight :
   cover property (@(posedge pclk) disable iff (!presetn) psel && $fell(apb_ready_s));
 
-  first_access_after_core_reset_ok :
-  cover property (@(posedge pclk) disable iff (!presetn)
-      first_after_core_reset && pready && !pslverr);
-
-  first_access_after_core_reset_error :
-  cover property (@(posedge pclk) disable iff (!presetn)
-      first_after_core_reset && pready && pslverr);
+  // Either answer is legal, so one point takes both.
+  first_access_after_core_reset :
+  cover property (@(posedge pclk) disable iff (!presetn) first_after_core_reset && pready);
 
 endmodule

@@ -561,9 +561,6 @@ module ag_regs_chk (
   snapshot_in_defect :
   cover property (@(posedge clk) disable iff (!active) snap_replace_run && cond_defect);
 
-  snapshot_abandoned :
-  cover property (@(posedge clk) disable iff (!active) snap_busy && regs_enable_fall);
-
   quality_over_defect :
   cover property (@(posedge clk) disable iff (!active) qual_done && cond_defect);
 

@@ -47,16 +47,31 @@ class Sources:
         self.root = root
         self.files = {}
 
-    def line(self, name, number):
+    def lines(self, name):
         if name not in self.files:
             with open(os.path.join(self.root, name)) as source:
                 self.files[name] = source.read().split("\n")
-        lines = self.files[name]
+        return self.files[name]
+
+    def line(self, name, number):
+        lines = self.lines(name)
         return lines[number - 1] if 0 < number <= len(lines) else ""
+
+    def function_of(self, name, number):
+        """Name of the function whose body holds the line, or an empty string."""
+        lines = self.lines(name)
+        for index in range(min(number, len(lines)) - 1, -1, -1):
+            if re.match(r"\s*endfunction\b", lines[index]) and index != number - 1:
+                return ""
+            match = re.match(r"\s*function\b.*?(\w+)\s*\(", lines[index])
+            if match:
+                return match.group(1)
+        return ""
 
 
 def read_exclusions(path):
-    """Rows 'file | kind part | code | reason' and 'cover | name | reason'."""
+    """Rows 'file | kind part | code | reason', 'file | function | name | reason' and
+    'cover | name | reason'."""
     rows = []
     with open(path) as table:
         for number, text in enumerate(table, 1):
@@ -79,6 +94,12 @@ def excluded(point, rows, sources):
     for row in rows:
         if "cover" in row:
             if point[3] == "user" and point[4] == row["cover"]:
+                row["used"] += 1
+                return True
+            continue
+        if row["kind"] == "function":
+            if (point[0] == row["file"] and point[3] in ("line", "branch")
+                    and sources.function_of(point[0], point[1]) == row["code"]):
                 row["used"] += 1
                 return True
             continue
