@@ -508,6 +508,96 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        ``first_access_after_core_reset_error``
      - ``va_reset``
 
+Coverage
+--------
+
+Every test binary is built with Verilator line and branch coverage and with
+the cover properties of the bound checkers (``--coverage-line
+--coverage-user``): both top-level builds, the front-end build and the two
+unit testbenches. The instrumented binary ran ``e2e_directed`` in 12.4 s
+against 11.0 s and ``commit`` in 17.1 s against 17.0 s, so ``make test``
+runs the instrumented binaries and there is no second pass for coverage.
+Each run writes ``$(BUILD)/cov/data/TARGET.dat``, named after its make
+target. ``make coverage`` merges the data of the last ``make test`` in the
+same build folder and writes ``$(BUILD)/cov/report.txt``. In CI it runs
+after ``make test`` has finished.
+
+Data of a run counts only if its result file in ``$(BUILD)/logs`` reads
+PASS, because a failed run writes no data and would leave the file of an
+earlier run. The report lists every run without data. A failing test that
+stands under Known issues therefore adds nothing to the figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+   * - Line
+     - A line of ``rtl/*.v`` that lies in a statement block or branch arm
+       of the coverage data. It is covered when one of the points that
+       contain it was reached.
+   * - Branch
+     - Each arm of an ``if``, ``case`` and ``?:`` is one point, reached or
+       not. A missing ``else`` counts as an arm.
+   * - Cover point
+     - Each cover property of ``dv/checkers``, summed over its instances.
+
+The report gives the figures of variant S (its top-level tests), variant A
+(its top-level tests) and the unit testbenches, and the merged figure over
+every RTL file. ``make coverage`` fails if the merged line or branch figure
+is below 90%, if a cover property of the checkers was never reached, or if
+an exclusion matches no point. The report names every point that was not
+reached with its file, line and code, and lists the ``COVER`` lines of the
+test logs, which each test checks against its own list above.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, with
+a reason. A line names the RTL file, the kind of point (``line`` or
+``branch``, optionally with the arm: ``if``, ``else``, ``elsif``,
+``case``, ``cond_then``, ``cond_else``) and the code of the source line
+that carries the point, so an exclusion follows its line when code moves
+and goes stale, failing the report, when the code changes. Only code that
+no input can reach is excluded.
+
+The cover points of the test plan that the design shows at its ports or
+in its state are cover properties of the checkers and carry the test
+plan's names. The others depend on the model (a live set that differs from
+the one loaded, a snapshot compared with the model) or on the testbench
+(the ``pclk`` frequency, the outcome of a single access) and stay in the
+testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover properties of the test plan
+   * - ``ag_out_chk``
+     - ``gap_beat``, ``gap_count_saturated``, ``commit_moved_to_gap_beat``,
+       ``first_beat_of_run_behind_held_beat``, ``disable_with_held_beat``,
+       ``commit_beat``, ``defect_beat``, ``locked_beat``, ``stall_cycle``,
+       ``core_reset_in_run``
+   * - ``ag_apb_chk``
+     - ``apb_read_error``, ``apb_write_error``, ``apb_abandoned_by_presetn``,
+       ``core_reset_access_in_flight``,
+       ``first_access_after_core_reset`` (either answer)
+   * - ``ag_regs_chk``
+     - ``commit_under_traffic``, ``commit_refused_while_pending``,
+       ``irq_bit_0`` to ``irq_bit_8``, ``sync_miss_counted``,
+       ``lock_loss_counted``, ``no_lock_loss_at_disable``,
+       ``defect_end_at_disable``, ``count_at_maximum``,
+       ``clear_during_increments``, ``write_during_increments``,
+       ``lock_words_set``, ``snapshot_idle``, ``snapshot_locked``,
+       ``snapshot_lock_words``, ``snapshot_in_defect``,
+       ``quality_over_defect``
+   * - ``ag_eq_chk``
+     - ``live_coefficients_adapted``, ``live_coefficients_frozen_by_defect``
+   * - ``ag_lvl_chk``
+     - ``live_levels_adapted``, ``live_levels_frozen_by_defect``,
+       ``commit_on_saturated_word``
+   * - ``ag_interp_chk``
+     - ``va_count_down_fill_0`` to ``va_count_down_fill_3``,
+       ``va_count_up_fill_0`` to ``va_count_up_fill_3``,
+       ``va_four_after_fewer``
+
 Decisions
 ---------
 

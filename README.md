@@ -152,4 +152,4 @@ the build, and the test runner reads this list.
 - `ber-a` runs at 1.55 Gbit/s only.
 - Three colliding requests of the status periphery (TAKE while BUSY, disable while BUSY, snapshot on a commit word) could not be made to meet through APB in variant S, so their tests accept either order.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
-- Placement, routing, hold and the fast corner (`make pnr`), the gate-level run from X and the coverage target are not set up yet.
+- Placement, routing, hold and the fast corner (`make pnr`) and the gate-level run from X are not set up yet.
