@@ -514,9 +514,9 @@ Coverage
 Every test binary is built with Verilator line and branch coverage and with
 the cover properties of the bound checkers (``--coverage-line
 --coverage-user``): both top-level builds, the front-end build and the two
-unit testbenches. The instrumented binary ran ``e2e_directed`` in 12.4 s
-against 11.0 s and ``commit`` in 17.1 s against 17.0 s, so ``make test``
-runs the instrumented binaries and there is no second pass for coverage.
+unit testbenches. Most of the run time of a top-level test is spent in
+the model, so the counters cost little, and ``make test`` runs the
+instrumented binaries with no second pass for coverage.
 Each run writes ``$(BUILD)/cov/data/TARGET.dat``, named after its make
 target. ``make coverage`` merges the data of the last ``make test`` in the
 same build folder and writes ``$(BUILD)/cov/report.txt``. In CI it runs
@@ -555,8 +555,37 @@ a reason. A line names the RTL file, the kind of point (``line`` or
 ``branch``, optionally with the arm: ``if``, ``else``, ``elsif``,
 ``case``, ``cond_then``, ``cond_else``) and the code of the source line
 that carries the point, so an exclusion follows its line when code moves
-and goes stale, failing the report, when the code changes. Only code that
-no input can reach is excluded.
+and goes stale, failing the report, when the code changes. A line can
+also name a function, whose whole body is excluded (the constant functions
+that build the trellis tables run only during elaboration), or a cover
+property. Only code and cover points that no input at the ports can reach
+are excluded.
+
+Four tests were added for code that the other tests leave unreached.
+They check every beat against the model like the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``cov_slip``
+     - The slip scenarios of ``slip`` for channel seeds 1500 (+1%) and 1501
+       (-1%), with the checks of ``slip``.
+   * - ``cov_config``
+     - Every static register reads back a write of its complement and of its
+       reset value. Then a run with PREFILTER set and every LOCK_TIME count
+       and SCORE_MIN at zero (which act as one), and a run with both
+       tracking gains at zero, at 1.6 Gbit/s +2% and -2%.
+   * - ``cov_commit_groups``
+     - Four COMMITs under traffic and random backpressure, each of one group
+       (ADAPT, LOOP_GAIN, levels, coefficients), COMMIT_STATUS after each.
+   * - ``cov_va_slow``
+     - Variant A at 0.8 Gbit/s -3% with NCO_INIT on the channel's own step,
+       a 2,000-bit blank burst (STATUS.DEFECT and DEFECT beats), a run with
+       NCO_MAX at the nominal step, so that the integrator stops at the
+       clamp, and four tries of TAKE and a disable back to back, each
+       checked for its own outcome.
 
 The cover points of the test plan that the design shows at its ports or
 in its state are cover properties of the checkers and carry the test
