@@ -143,6 +143,7 @@ the build, and the test runner reads this list.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.1% and 3.5% of T over the tail of the lock run, which come from the variant A tracking gains). Over the last 16,000 samples of 48,000-bit runs the timing notes measure at most 3.2%, and `test-va_timing_rms` passes.
 - `test-cov_slip` Seed 1501 with the -1% step relocks 8,224 bits after PHASE_LOCK falls, past the bound of 8,000 bits, while the same scenario inside `slip` relocks within the bound. The relock of this seed sits at the bound and moves with the enable edge of the run. The test was added so that a passing run reaches the slip detection, so the cover point `cp_slip` of `ag_tr_chk` stays unreached.
+- `coverage` The cover point `cp_slip` of `ag_tr_chk` is never reached by a passing run. Only `slip`, `cov_slip` and the lock tests of variant S reach the slip detection, and they fail as listed here, and a failed run writes no coverage data. The line and branch figures meet the target.
 - `test-adapt_asym` With extreme asymmetry the adapted levels follow the channel and beat the fixed levels (268 against 342 and 214 against 286 errors), but the test asks for half the errors and gets 0.78x and 0.75x.
 - In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
 - `mutants` Survivors: M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
