@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point report of Verilator coverage data files."""
 
 import argparse
 import glob
@@ -139,7 +138,8 @@ def file_list(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Line, branch and cover-point report of Verilator coverage data")
     parser.add_argument("--root", default=".")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--logs", required=True, help="folder of the coverage run logs")
