@@ -561,7 +561,7 @@ that build the trellis tables run only during elaboration), or a cover
 property. Only code and cover points that no input at the ports can reach
 are excluded.
 
-Four tests were added for code that the other tests leave unreached.
+Five tests were added for code that the other tests leave unreached.
 They check every beat against the model like the others.
 
 .. list-table::
@@ -580,6 +580,11 @@ They check every beat against the model like the others.
    * - ``cov_commit_groups``
      - Four COMMITs under traffic and random backpressure, each of one group
        (ADAPT, LOOP_GAIN, levels, coefficients), COMMIT_STATUS after each.
+   * - ``cov_loop_gains``
+     - DC and asymmetry gains of zero committed while disabled, so that the
+       lane loops overshoot into the limits of their adders and
+       accumulators, 3,000 words at 1.6 Gbit/s with 15% amplitude
+       asymmetry.
    * - ``cov_va_slow``
      - Variant A at 0.8 Gbit/s -3% with NCO_INIT on the channel's own step,
        a 2,000-bit blank burst (STATUS.DEFECT and DEFECT beats), a run with

@@ -90,6 +90,37 @@ class ag_test_cov_config extends ag_test;
   endtask
 endclass
 
+// CONDITIONING LOOPS AT FULL GAIN
+// DC and asymmetry gains of zero make each lane loop follow the signal
+// within a word and overshoot it, which drives the conditioning adders and
+// accumulators into their limits.
+class ag_test_cov_loop_gains extends ag_test;
+  localparam int RateMbps = 1600;
+  localparam int RunWords = 3000;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("cov_loop_gains", c, a, x, s);
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg  cfg;
+    ag_apb_status_e status;
+    env.time_limit_fs = 64'd60_000_000_000;
+    load_mmse(RateMbps);
+    env.write_ok(AG_REG_LOOP_GAIN, 32'(AG_LOOP_GAIN_RESET) & ~(32'hFF << AG_LG_DC));
+    env.commit(4'(1 << AG_GRP_LOOP), status);
+    env.check(status == AG_APB_OK, "COMMIT of the loop gains while disabled failed");
+    cfg = new(seed, RateMbps, 0);
+    cfg.snr_mdb = 20000;
+    cfg.amp_asym_ppm = 150000;
+    cfg.nbits = RunWords * 4 + 4000;
+    env.start_run(cfg, dco_code(RateMbps));
+    env.wait_edges(RunWords);
+    stop_run();
+    env.check(env.scoreboard.checked_beats > RunWords / 2, "too few beats compared");
+  endtask
+endclass
+
 // ONE GROUP PER COMMIT
 // Commits of a single group under traffic, the adaptation fields alone
 // while the LMS window is open among them.
@@ -263,6 +294,7 @@ class ag_test_select_cov;
     ag_test_cov_config configuration;
     ag_test_cov_commit_groups commit_groups;
     ag_test_cov_va_slow va_slow;
+    ag_test_cov_loop_gains loop_gains;
     case (name)
       "cov_slip": begin
         slip = new(c, a, x, seed);
@@ -279,6 +311,10 @@ class ag_test_select_cov;
       "cov_va_slow": begin
         va_slow = new(c, a, x, seed);
         return va_slow;
+      end
+      "cov_loop_gains": begin
+        loop_gains = new(c, a, x, seed);
+        return loop_gains;
       end
       default: return ag_test_select_va::create(name, c, a, x, seed);
     endcase

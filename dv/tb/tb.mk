@@ -49,7 +49,7 @@ TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_l
 	timing_rms latency backpressure commit blank asym reset apb_errors \
 	adapt_asym adapt_commit adapt_restart \
 	status_counters status_snapshot status_quality status_reset \
-	cov_slip cov_config cov_commit_groups
+	cov_slip cov_config cov_commit_groups cov_loop_gains
 
 # Variant A tests run on their own binary.
 TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
@@ -119,6 +119,7 @@ TB_SEED_status_reset := 34
 TB_SEED_cov_slip := 15
 TB_SEED_cov_config := 61
 TB_SEED_cov_commit_groups := 62
+TB_SEED_cov_loop_gains := 64
 
 TB_SEED_va_fe_equal := 41
 TB_SEED_va_e2e_800 := 42
