@@ -48,12 +48,13 @@ TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
 	timing_rms latency backpressure commit blank asym reset apb_errors \
 	adapt_asym adapt_commit adapt_restart \
-	status_counters status_snapshot status_quality status_reset
+	status_counters status_snapshot status_quality status_reset \
+	cov_slip cov_config cov_commit_groups cov_loop_gains
 
 # Variant A tests run on their own binary.
 TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
 	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset \
-	va_status_counters va_status_snapshot va_status_quality va_status_reset
+	va_status_counters va_status_snapshot va_status_quality va_status_reset cov_va_slow
 
 .PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
 	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
@@ -116,6 +117,10 @@ TB_SEED_status_counters := 31
 TB_SEED_status_snapshot := 32
 TB_SEED_status_quality := 33
 TB_SEED_status_reset := 34
+TB_SEED_cov_slip := 15
+TB_SEED_cov_config := 61
+TB_SEED_cov_commit_groups := 62
+TB_SEED_cov_loop_gains := 64
 
 TB_SEED_va_fe_equal := 41
 TB_SEED_va_e2e_800 := 42
@@ -136,6 +141,7 @@ TB_SEED_va_status_counters := 56
 TB_SEED_va_status_snapshot := 57
 TB_SEED_va_status_quality := 58
 TB_SEED_va_status_reset := 59
+TB_SEED_cov_va_slow := 63
 
 TB_JOBS ?= 2
 
