@@ -35,6 +35,23 @@ bits 0 to 17). The remaining 1,914 bits are data runs of 2T to 8T.
 Run lengths come from ``numpy.random.Generator(PCG64)`` seeded from the
 channel seed, so a seed fixes the data.
 
+A channel can place 8T-8T data pairs next to chosen syncs, since two 8T
+runs are the data that looks most like the sync. The channel field
+``pairs`` lists them as frame numbers with a sign, from frame 1 on.
+
+- +f makes the first two data runs of frame f two 8T runs, directly after
+  its sync.
+- -f makes the last two data runs of frame f - 1 two 8T runs, directly
+  before the sync of frame f.
+
+The runs are drawn as above first, so the random stream does not change.
+An edited frame keeps its data runs, with the new pairs, for as long as
+they fit, and the bits left over become one run, or two halves of a
+remainder above 8 bits, as above. A single bit left over is joined to the
+run before it. Every frame therefore stays 1,932 bits long. Frames without
+a pair keep their runs, but their polarity flips when an edited frame
+before them ends up with a different parity of run count.
+
 Optical readout
 ---------------
 

@@ -59,6 +59,7 @@ class ChannelConfig:
     step_bit: int = 0  # first bit at the stepped frequency
     step_ppm: int = 0  # frequency step, added to ppm from step_bit on
     defects: list = field(default_factory=list)  # (first bit, bits, factor)
+    pairs: list = field(default_factory=list)  # 8T-8T pairs, +f after the sync of frame f, -f before it
     noise: bool = True
 
 
@@ -87,6 +88,52 @@ def run_probabilities():
     return lengths, probability / probability.sum(), root
 
 
+def _fill(runs, length):
+    """Leading runs of a list, with a tail of 2T to 8T runs making up exactly length bits."""
+    kept = []
+    total = 0
+    for run in runs:
+        if total + run > length:
+            break
+        kept.append(int(run))
+        total += int(run)
+    left = length - total
+    if left == 1:
+        left += kept.pop()
+    if left > LONGEST_RUN:
+        kept += [left // 2, left - left // 2]
+    elif left:
+        kept.append(left)
+    return kept
+
+
+def place_pairs(runs, pairs):
+    """Put 8T-8T data pairs next to syncs, keeping every frame 1,932 bits long.
+
+    A pair +f becomes the first two data runs of frame f, a pair -f the last
+    two of frame f - 1. The runs of every other frame are left as drawn.
+    """
+    data_bits = FRAME_BITS - 2 * SYNC_RUN
+    pair = [LONGEST_RUN, LONGEST_RUN]
+    if any(int(p) == 0 for p in pairs):
+        raise ValueError("pairs are numbered from frame 1")
+    after = {int(p) for p in pairs if p > 0}
+    before = {-int(p) for p in pairs if p < 0}
+    result = list(runs)
+    for index in sorted(after | {f - 1 for f in before}):
+        if index < 0 or index >= len(result):
+            raise ValueError("8T-8T pair outside the stream")
+        data = list(result[index][2:])
+        if index in after:
+            data = pair + data
+        if index + 1 in before:
+            data = _fill(data, data_bits - 2 * LONGEST_RUN) + pair
+        else:
+            data = _fill(data, data_bits)
+        result[index] = np.asarray([SYNC_RUN, SYNC_RUN] + data)
+    return result
+
+
 def frame_runs(frames, rng):
     """Run lengths of each frame as a list of arrays, sync first."""
     lengths, probability, _ = run_probabilities()
@@ -105,10 +152,10 @@ def frame_runs(frames, rng):
     return result
 
 
-def generate_bits(frames, seed):
+def generate_bits(frames, seed, pairs=()):
     """NRZ bits, frame after frame, bit 0 starting a mark."""
     rng = np.random.Generator(np.random.PCG64(np.random.SeedSequence(seed, spawn_key=(STREAM_DATA,))))
-    runs = np.concatenate(frame_runs(frames, rng)).astype(np.int64)
+    runs = np.concatenate(place_pairs(frame_runs(frames, rng), pairs)).astype(np.int64)
     polarity = (np.arange(runs.size) % 2 == 0).astype(np.uint8)
     return np.repeat(polarity, runs)
 
@@ -256,7 +303,7 @@ class Channel:
         elif overrides:
             config = ChannelConfig(**{**asdict(config), **overrides})
         self.config = config
-        self.bits = generate_bits(config.frames, config.seed)
+        self.bits = generate_bits(config.frames, config.seed, config.pairs)
         self.nbits = self.bits.size
         self.bit_period_fs = bit_period_fs(config.rate, config.ppm)
         self.start_fs = int(config.start_fs)
@@ -433,6 +480,10 @@ def main(argv=None):
     parser.add_argument("--step-ppm", type=int, default=0, help="frequency step from --step-bit on")
     parser.add_argument("--defect", type=_defect_argument, action="append", default=[])
     parser.add_argument(
+        "--pair", type=int, action="append", default=[],
+        help="8T-8T pair, +F after the sync of frame F, -F before it",
+    )
+    parser.add_argument(
         "--check-words", type=int, default=0, help="adc_data words at a fixed DCO, for a self-check"
     )
     args = parser.parse_args(argv)
@@ -449,6 +500,7 @@ def main(argv=None):
         step_bit=args.step_bit,
         step_ppm=args.step_ppm,
         defects=args.defect,
+        pairs=args.pair,
     )
     print(Channel(config).write_files(args.out, args.name, args.check_words))
 

@@ -39,11 +39,12 @@ def _module(name):
 def chan_write(args, base):
     """seed, rate (Mbit/s), ppm, frames, SNR (mdB), mark and amplitude
     asymmetry (ppm), blank start and length (bits), then optionally the
-    first bit and the size (ppm) of a frequency step and the channel start
-    before edge 0 (fs). Writes the channel files at base and returns the
-    channel handle."""
+    first bit and the size (ppm) of a frequency step, the channel start
+    before edge 0 (fs) and the 8T-8T pairs of the channel notes. Writes the
+    channel files at base and returns the channel handle."""
     seed, rate_mbps, ppm, frames, snr_mdb, mark_ppm, amp_ppm, blank_start, blank_length = args[:9]
     step_bit, step_ppm, start_fs = (list(args[9:12]) + [0, 0, 0])[:3]
+    pairs = [int(p) for p in args[12:]]
     channel = _module("channel")
     defects = []
     if blank_length > 0:
@@ -60,6 +61,7 @@ def chan_write(args, base):
         step_ppm=step_ppm,
         start_fs=start_fs,
         defects=defects,
+        pairs=pairs,
     )
     chan = channel.Channel(config)
     folder, name = base.rsplit("/", 1)

@@ -62,6 +62,60 @@ def test_run_length_distribution():
     assert chi2 < 22.5
 
 
+# 8T-8T PAIRS NEXT TO THE SYNC
+def runs_around_sync(bits, frame, count=4):
+    """The count runs before the sync of a frame, and the sync with the count after it."""
+    runs = ch.run_lengths(bits)
+    starts = np.concatenate([[0], np.cumsum(runs)[:-1]])
+    index = int(np.flatnonzero(starts == frame * ch.FRAME_BITS)[0])
+    return runs[index - count : index].tolist(), runs[index : index + 2 + count].tolist()
+
+
+@pytest.mark.parametrize("pairs", [[2], [-2], [-2, 2], [-1, 1, -3, 3], [3, -4]])
+def test_pairs_sit_next_to_the_sync(pairs):
+    plain = ch.generate_bits(6, seed=8)
+    bits = ch.generate_bits(6, seed=8, pairs=pairs)
+    assert bits.size == plain.size
+    for frame in range(1, 6):
+        before, after = runs_around_sync(bits, frame)
+        assert after[:2] == [9, 9]
+        if -frame in pairs:
+            assert before[-2:] == [8, 8]
+        if frame in pairs:
+            assert after[2:4] == [8, 8]
+    runs = ch.run_lengths(bits)
+    assert runs.min() >= 2
+    assert np.count_nonzero(runs == 9) == 12
+    assert runs[runs != 9].max() <= 8
+
+
+def test_pairs_leave_other_frames_as_drawn():
+    plain = ch.generate_bits(8, seed=9).reshape(-1, ch.FRAME_BITS)
+    bits = ch.generate_bits(8, seed=9, pairs=[-3, 3, 5]).reshape(-1, ch.FRAME_BITS)
+    for frame in (0, 1, 4, 6, 7):
+        same = np.array_equal(bits[frame], plain[frame]) or np.array_equal(bits[frame], 1 - plain[frame])
+        assert same, frame
+    for frame in (2, 3, 5):
+        assert not np.array_equal(bits[frame], plain[frame]) and not np.array_equal(bits[frame], 1 - plain[frame])
+
+
+def test_pair_numbers_checked():
+    with pytest.raises(ValueError):
+        ch.generate_bits(4, seed=1, pairs=[0])
+    with pytest.raises(ValueError):
+        ch.generate_bits(4, seed=1, pairs=[4])
+
+
+def test_pairs_in_the_files(tmp_path):
+    channel = ch.Channel(frames=4, seed=2, pairs=[-2, 2])
+    base = channel.write_files(str(tmp_path), "pairs")
+    with open(base + ".bits") as handle:
+        text = "".join(line.strip() for line in handle)
+    assert np.array_equal(np.array([int(c) for c in text]), channel.bits)
+    before, after = runs_around_sync(channel.bits, 2)
+    assert before[-2:] == [8, 8] and after == [9, 9, 8, 8] + after[4:]
+
+
 def test_same_seed_same_channel():
     first = ch.Channel(frames=6, seed=3)
     second = ch.Channel(frames=6, seed=3)
