@@ -137,6 +137,23 @@ Every run starts the design's registers from random values
        wipes out the second sync wholly inside the run, and the test checks
        from the first sampling instant of word 0 that the burst lies over
        that sync. Then the checks of the lock tests.
+   * - ``lock_random_start``
+     - 1.2 Gbit/s at 20 dB, -4% and +4%, each from ten start points drawn
+       by a fixed LCG from the test seed (the channel bit at edge 0, 0 to
+       1,931). 8T-8T data pairs sit next to the syncs of frames 1 to 3,
+       which hold the first two syncs of every run: before them at start
+       points 0, 3, 6 and 9, after them at 1, 4 and 7, and on both sides at
+       2, 5 and 8. Then the checks of the lock tests, with 8,000 bits
+       counted from the channel's edge 0.
+   * - ``lock_asym``
+     - The extreme asymmetry of the channel notes and its mirror at 1.2
+       and 0.8 Gbit/s, each from -4% and +4% (``asym`` runs 1.6 Gbit/s),
+       with the checks of the lock tests.
+   * - ``lock_after_blank``
+     - 1.6 Gbit/s at 20 dB, -4% and +4%, a 2,000-bit blank burst from bit
+       1,000, 3,000 or 5,000 (over the first, second or third sync of the
+       run, before lock) or 12,000 (after lock). Both lock flags 8,000 bits
+       after the end of the burst, then the checks of the lock tests.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -305,7 +322,7 @@ Where two outcomes are both legal, either one is enough.
    * - ``commit_refused_while_pending``
      - ``commit``
    * - ``defect_beat``
-     - ``blank``
+     - ``blank``, ``lock_after_blank``
    * - ``locked_beat``
      - lock tests, ``asym``, ``timing_rms``
    * - ``core_reset_in_run``, ``core_reset_access_in_flight_pclk_100``,
@@ -445,6 +462,17 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
    * - ``va_lock_lost_sync``
      - As ``lock_lost_sync``, at 1.2 Gbit/s with NCO_INIT at the nominal
        step, with the bits after lock counted as in ``va_lock_1200``.
+   * - ``va_lock_random_start``
+     - As ``lock_random_start``, with NCO_INIT at the nominal step and the
+       bits after lock counted as in ``va_lock_1200``.
+   * - ``va_lock_asym``
+     - The extreme asymmetry of the channel notes and its mirror at 1.55,
+       1.2 and 0.8 Gbit/s, each from -4% and +4% (at 1.55 Gbit/s +4% on
+       NCO_INIT as in ``va_lock_1550``), with the checks of
+       ``va_lock_1200``.
+   * - ``va_lock_after_blank``
+     - As ``lock_after_blank``, at 1.2 Gbit/s with NCO_INIT at the nominal
+       step, with the bits after lock counted as in ``va_lock_1200``.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
        then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655
@@ -501,7 +529,7 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        ``commit_refused_while_pending``
      - ``va_commit``
    * - ``defect_beat``
-     - ``va_blank``
+     - ``va_blank``, ``va_lock_after_blank``
    * - ``core_reset_in_run``, ``apb_abandoned_by_presetn``,
        ``first_access_after_presetn_ok``,
        ``first_access_after_core_reset_ok`` or
@@ -520,6 +548,12 @@ Decisions
   as the Python front end assumes.
 - The lock tests offset the channel rate and start the DCO at the nominal
   code of the rate.
+- The model target tests (``make test-model-targets``) run the channels of
+  ``lock_random_start``, ``lock_asym``, ``lock_after_blank`` and their
+  variant A twins on the bit-exact model alone, with CTRL.ENABLE at a
+  fixed edge (36 in variant S, 42 in variant A). The testbench raises it
+  at the edge its APB access gives, so the two can lock at different
+  points, and a late lock in one need not show in the other.
 - The register mirror takes the reset values of LOCK_CFG and LOCK_TIME
   from the field tables of the timing notes.
 - Bits are compared with the recorded data after one alignment shift per

@@ -12,6 +12,7 @@ class ag_channel_cfg;
   int unsigned      step_bit;  // first bit at the stepped frequency
   int               step_ppm;  // frequency step from step_bit on, 0 for none
   int unsigned      start_bit;  // channel bit that starts at edge 0
+  ag_vec_t          pairs;  // 8T-8T pairs, +f after the sync of frame f, -f before it
 
   constraint rate_c {rate_mbps inside {800, 1200, 1600};}
   constraint ppm_c {ppm inside {[-40000 : 40000]};}
@@ -78,6 +79,10 @@ class ag_channel_cfg;
     );
     if (step_ppm != 0) text = {text, $sformatf(" step %0d ppm at bit %0d", step_ppm, step_bit)};
     if (start_bit != 0) text = {text, $sformatf(" start at bit %0d", start_bit)};
+    if (pairs.size() != 0) begin
+      text = {text, " 8T-8T pairs"};
+      foreach (pairs[i]) text = {text, $sformatf(" %0d", pairs[i])};
+    end
     return text;
   endfunction
 endclass
@@ -126,6 +131,7 @@ class ag_channel;
         cfg.step_ppm,
         cfg.start_fs()
     };
+    foreach (cfg.pairs[i]) args.push_back(cfg.pairs[i]);
     result = ag_py::call("chan_write", args, call_ok, base);
     if (call_ok && result.size() > 0) handle = result[0];
     ok = call_ok && result.size() > 0 && read_files();

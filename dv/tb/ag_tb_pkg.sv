@@ -12,8 +12,10 @@ package ag_tb_pkg;
   `include "ag_monitors.svh"
   `include "ag_live.svh"
   `include "ag_env.svh"
+  typedef class ag_test_select_lock;
   `include "ag_tests.svh"
   `include "ag_tests_adapt.svh"
   `include "ag_tests_status.svh"
   `include "ag_tests_va.svh"
+  `include "ag_tests_lock.svh"
 endpackage

@@ -1208,7 +1208,7 @@ class ag_test_select_va;
         slip = new(c, a, x, seed);
         return slip;
       end
-      default: return null;
+      default: return ag_test_select_lock::create(name, c, a, x, seed);
     endcase
   endfunction
 endclass

@@ -46,13 +46,15 @@ TB_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
+	lock_random_start lock_asym lock_after_blank \
 	timing_rms latency backpressure commit blank asym reset apb_errors \
 	adapt_asym adapt_commit adapt_restart \
 	status_counters status_snapshot status_quality status_reset
 
 # Variant A tests run on their own binary.
 TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
-	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset
+	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset \
+	va_lock_random_start va_lock_asym va_lock_after_blank
 
 .PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
 	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
@@ -108,6 +110,9 @@ TB_SEED_reset := 13
 TB_SEED_apb_errors := 14
 TB_SEED_slip := 15
 TB_SEED_lock_lost_sync := 16
+TB_SEED_lock_random_start := 17
+TB_SEED_lock_asym := 18
+TB_SEED_lock_after_blank := 19
 TB_SEED_adapt_asym := 21
 TB_SEED_adapt_commit := 22
 TB_SEED_adapt_restart := 23
@@ -131,6 +136,9 @@ TB_SEED_va_reset := 52
 TB_SEED_va_dco_hold := 53
 TB_SEED_va_slip := 54
 TB_SEED_va_lock_lost_sync := 55
+TB_SEED_va_lock_random_start := 56
+TB_SEED_va_lock_asym := 57
+TB_SEED_va_lock_after_blank := 58
 
 TB_JOBS ?= 2
 
