@@ -141,7 +141,7 @@ the build, and the test runner reads this list.
 - `test-va_lock_lost_sync` The same in variant A: 2 of 20 runs at -4% lock late.
 - `test-slip` Seed 1502 locks late at 0 ppm in both of its runs (a false confirmation takes the frequency 4.9% off, and frequency lock must fall and restart). Its -1% step then comes before the first sync in phase lock and is reported 8,474 bits after the step. The other steps are reported within 5,632 bits (6,058 bits in `test-va_slip`), and every run relocks.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.1% and 3.5% of T over the tail of the lock run, which come from the variant A tracking gains). Over the last 16,000 samples of 48,000-bit runs the timing notes measure at most 3.2%, and `test-va_timing_rms` passes.
+- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.1% and 3.5% of T over the tail of the lock run, which come from the variant A tracking gains). Over the last 16,000 samples of 48,000-bit runs the timing notes measure at most 3.2%, and `test-va_timing_rms` passes. Of the lock cases of `lock_random_start`, `lock_asym`, `lock_after_blank` and their variant A twins, the model misses the target in 2 of 36 variant S cases (seed 1708, start bit 1,854 with 8T-8T pairs on both sides of the syncs, lock at 10,274 bits at -4% and 12,205 bits at +4%) and 1 of 40 variant A cases (seed 5608, start bit 773, pairs on both sides, 9,933 bits at -4%). These runs raise CTRL.ENABLE at a fixed edge, and the testbench runs of the same channels lock in time.
 - `test-adapt_asym` With extreme asymmetry the adapted levels follow the channel and beat the fixed levels (268 against 342 and 214 against 286 errors), but the test asks for half the errors and gets 0.78x and 0.75x.
 - In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
 - `mutants` Survivors: M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
