@@ -390,3 +390,19 @@ def test_step_in_the_files(tmp_path):
     assert int(settings["step_bit"]) == 3000
     assert int(settings["step_period_fs"]) == channel.step_period_fs
     assert int(settings["noise_points"]) * ch.DCO_TOP_PERIOD_FS >= channel.duration_fs
+
+
+def test_pairs_pass_through_the_testbench_bridge(tmp_path):
+    import os
+    import sys
+
+    sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "dpi"))
+    import ag_tb_bridge as bridge
+
+    settings = [4, 1200, 0, 4, 20000, 50000, 50000, 0, 0, 0, 0, 0]
+    handle = bridge.chan_write(settings + [-2, 3], str(tmp_path / "pairs"))[0]
+    expected = ch.Channel(frames=4, seed=4, rate=1_200_000_000, pairs=[-2, 3])
+    assert np.array_equal(bridge._objects[handle].bits, expected.bits)
+    plain = bridge.chan_write(settings, str(tmp_path / "plain"))[0]
+    assert np.array_equal(bridge._objects[plain].bits, ch.generate_bits(4, 4))
+    assert not np.array_equal(expected.bits, ch.generate_bits(4, 4))
