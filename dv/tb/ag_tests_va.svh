@@ -1229,7 +1229,7 @@ class ag_test_select_va;
         status_reset = new(c, a, x, seed, name);
         return status_reset;
       end
-      default: return null;
+      default: return ag_test_select_lock::create(name, c, a, x, seed);
     endcase
   endfunction
 endclass

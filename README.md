@@ -141,7 +141,7 @@ the build, and the test runner reads this list.
 - `test-va_lock_lost_sync` The same in variant A: 2 of 20 runs at -4% lock late.
 - `test-slip` Seed 1502 locks late at 0 ppm in both of its runs (a false confirmation takes the frequency 4.9% off, and frequency lock must fall and restart). Its -1% step then comes before the first sync in phase lock and is reported 8,474 bits after the step. The other steps are reported within 5,632 bits (6,058 bits in `test-va_slip`), and every run relocks.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 1 of 31 variant A cases (seed 4705 on lock time).
+- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 1 of 31 variant A cases (seed 4705 on lock time). Of the lock cases of `lock_random_start`, `lock_asym`, `lock_after_blank` and their variant A twins, the model misses the target in 2 of 36 variant S cases (seed 1708, start bit 1,854 with 8T-8T pairs on both sides of the syncs, lock at 10,274 bits at -4% and 12,205 bits at +4%) and 1 of 40 variant A cases (seed 5608, start bit 773, pairs on both sides, 9,933 bits at -4%). These runs raise CTRL.ENABLE at a fixed edge, and the testbench runs of the same channels lock in time.
 - `test-cov_slip` Seed 1501 with the -1% step relocks 8,224 bits after PHASE_LOCK falls, past the bound of 8,000 bits, while the same scenario inside `slip` relocks within the bound. The relock of this seed sits at the bound and moves with the enable edge of the run. The test was added so that a passing run reaches the slip detection, so the cover point `cp_slip` of `ag_tr_chk` stays unreached.
 - `coverage` The cover point `cp_slip` of `ag_tr_chk` is never reached by a passing run. Only `slip`, `cov_slip` and the lock tests of variant S reach the slip detection, and they fail as listed here, and a failed run writes no coverage data. The line and branch figures meet the target.
 - In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
