@@ -124,13 +124,31 @@ and ``E(n) = 0`` for a word with ``def(n)`` set.
 Frequency detector
 ------------------
 
-The detector follows the runs between crossings and looks for the sync,
-two consecutive runs near 9T. The spacing of consecutive syncs against
-1,932 bits (15456 eighths) gives the frequency error. A 9T run of the sync
-is 72 eighths at lock.
+The sync is the longest pair of runs of its frame. At every crossing the
+pair total, the sum of the two runs that end there, is measured from the
+crossing fractions. Within one frame the 9T-9T sync (18T, 144 eighths at
+lock) is longer than every data pair (at most 8T-8T, 16T) by two channel
+bits at every offset of the capture range. That is about 16 eighths
+against a standard deviation of the pair total near 3.7 eighths at 20 dB.
+A fixed run-length window cannot make this separation, because 8T at +4%
+and 9T at -4% are 5 eighths apart at the sample rate. The detector
+therefore keeps a running maximum of the pair totals over a window,
+together with its position and a runner-up, and accepts the winner of a
+window as the sync only when it beats the runner-up by SYNC_MARGIN and its
+runs lie inside the run-length limits. The spacing of accepted syncs
+against 1,932 bits (15456 eighths) gives the frequency error.
 
-Runs and candidates
-~~~~~~~~~~~~~~~~~~~
+Before a sync reference is held the windows are 512 words long and follow
+each other (search windows). 512 words are 2,048 samples, one nominal frame
+plus 6%, so a window holds the end of at least one sync at any rate of the
+capture range. Once a reference is held the window follows the expected
+position of the next sync (tracking window), one frame after the reference
+and 1024 eighths to either side, or two frames and 2048 eighths while the
+detector looks for a sync it missed. Frequency lock, phase lock and slip
+detection then work on the accepted syncs.
+
+Pairs
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -143,76 +161,114 @@ Runs and candidates
      - 0 to 255
      - 255
      - distance from the last crossing to the start of the current word
-   * - ``prev9``
-     - 0, 1
-     - 0
-     - the last completed run qualified as 9T
    * - ``prevlen``
      - 0 to 255
      - 0
      - length of the last completed run
-   * - ``pend``
+   * - ``single``
      - 0, 1
      - 0
-     - a candidate waits for the run after it
-   * - ``ptotal``
-     - 0 to 510
+     - the last completed run ended at the only crossing of its word
+   * - ``chain``
+     - 0, 1
      - 0
-     - total length of the waiting candidate
-   * - ``ppos``
-     - 0 to 1023
-     - 0
-     - distance from the waiting candidate to the start of the current word
+     - a pair was formed at the last crossing
 
-Two trackers run side by side with their own copy of this state. The wide
-tracker uses the 9T window ``lo = RUN_LO``, ``hi = min(RUN_HI, 88)``, which
-covers the whole capture range. The narrow tracker uses ``lo = 72 -
-RUN_TOL``, ``hi = 72 + RUN_TOL``, which excludes 8T data runs once the
-frequency is known. Both see every word. The sync timing below takes the
-candidate of the narrow tracker while ``flock = 1`` (before the word) and
-that of the wide tracker otherwise. A run over 88 (11T) never qualifies.
+For each word *n*:
 
-For each word *n*, in order, each tracker first sets ``ppos = min(ppos +
-32, 1023)``, then:
-
-1. If ``def(n)`` is set: ``prev9 = 0``, ``pend = 0``, ``age = 255``. The
-   measurement in progress is discarded.
+1. If ``def(n)`` is set: ``single = 0``, ``chain = 0``, ``age = 255``.
+   The run in progress is discarded.
 2. Else if the word has no crossing: ``age = min(age + 32, 255)``.
-3. Else, with ``len = age + p1`` (the run that ends at the first crossing)
-   and ``ok = (lo <= len <= hi)``:
+3. Else, with ``len = age + p1``, the run that ends at the first crossing:
 
-   a. If ``pend = 1``: the waiting candidate is *accepted* when ``len <=
-      hi`` and ``ok = 0``, with total ``ptotal`` and distance ``ppos``. It
-      is also accepted when ``ok = 1`` and ``r1 - len > CLUSTER_MARGIN``,
-      where ``r1 = ptotal - prevlen`` is the first run of the waiting
-      candidate. This run is then taken as the 8T data run after the sync,
-      and ``keep = 1`` for steps b and c (``keep = 0`` otherwise). ``pend =
-      0`` in every case. A following run that qualifies and is not kept out
-      replaces the waiting candidate (step b), because the run before a sync
-      is often a long data run and the one after it rarely is.
-   b. If ``prev9 = 1``, ``ok = 1`` and ``keep = 0`` the two runs form a
-      candidate with total ``prevlen + len``. Its reference point lies at
+   a. If ``single = 1`` the word forms a pair of the runs ``prevlen`` and
+      ``len``, with total ``total = prevlen + len``. Its reference point is
       ``(c0 + 2*c1 + c2)/4`` of its three crossings, ``c1`` being the
-      crossing between the runs, so its distance from the start of the next
-      word is ``d = age + 32 - ((len - prevlen) >> 2)``. With ``c >= 2`` the
-      run after it is short and ends in this word, so the candidate is
-      accepted at once with that total and distance. With ``c = 1`` it
-      waits: ``pend = 1``, ``ptotal = prevlen + len``, ``ppos = d``.
-   c. ``prev9 = ok AND (c = 1) AND (keep = 0)``, ``prevlen = min(len,
-      255)``, ``age = 32 - p2``.
+      crossing between the runs. Its distance from the start of word *n+1*
+      is ``d = age + 32 - ((len - prevlen) >> 2)``. The pair is the
+      *neighbour* of the pair before it when ``chain = 1``, because the two
+      share the run ``prevlen``.
+   b. ``chain = single AND (c = 1)``, ``single = (c = 1)``, ``prevlen =
+      min(len, 255)``, ``age = 32 - p2``.
 
-At most one candidate is accepted per word (a accepts with ``ok = 0`` or
-``keep = 1``, b needs ``ok = 1`` and ``keep = 0``). Its distance ``pos`` is
-always measured to the start of word *n+1*.
+A pair is *eligible* when both its runs are at most ``hi = min(RUN_HI,
+88)``. Longer runs come from a missed 2T crossing, a blank or a defect, and
+such a pair never enters a window. A pair is *wide* when both runs lie in
+``[RUN_LO, hi]`` and *narrow* when both lie in ``[72 - RUN_TOL, 72 +
+RUN_TOL]``.
 
-The cluster rule settles the common case of three qualifying runs in a
-row. With an 8T data run before the sync the first run is the short one,
-so the later pair is taken as before. With an 8T run after the sync the
-third run is the short one, and the rule keeps the first pair. Without it
-the sync point moves by one 9T run (72 eighths), which costs two or three
-frames of acquisition. The three-crossing point spreads the crossing noise
-over the two 9T runs, and its standard deviation is 0.61 of that of the
-middle crossing alone.
+Pairs are formed at the first crossing of a word after a word with one
+crossing only. A pair that ends at a later crossing of a word, or whose
+first run lies inside one word, holds a run shorter than 4 samples and
+totals less than 120 eighths, far below a sync. Both runs of a sync end at
+the only crossing of their words, so every sync forms a pair.
+
+Window maximum
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Range
+     - Start
+     - Meaning
+   * - ``best``
+     - 0 to 176
+     - 0
+     - largest total of the window, 0 when none
+   * - ``bdist``
+     - 0 to 32767
+     - 0
+     - distance from its reference point to the start of the next word
+   * - ``bwide``, ``bnarrow``
+     - 0, 1
+     - 0
+     - its runs are wide, narrow
+   * - ``blast``
+     - 0, 1
+     - 0
+     - it is the last pair formed
+   * - ``runner``
+     - 0 to 176
+     - 0
+     - runner-up of the window
+   * - ``wdef``
+     - 0, 1
+     - 0
+     - the window holds a defect word
+
+An eligible pair with total *v* that enters the window is a neighbour of
+``best`` when the pair is a neighbour (``chain = 1`` before step 3b) and
+``blast = 1``. Then:
+
+- If ``v > best``: ``runner = best`` unless the pair is a neighbour of
+  ``best``, and ``best = v``, ``bdist = d``, ``bwide``, ``bnarrow`` from
+  the pair, ``blast = 1``.
+- Otherwise ``runner = max(runner, v)`` unless the pair is a neighbour of
+  ``best``, and ``blast = 0``.
+
+Every pair formed that does not become ``best`` clears ``blast``, whether
+it enters the window or not. A pair that shares a run with the winner is
+thus never its runner-up, so the 8T-9T pair next to a sync does not
+defeat it. A tie gives ``runner = best`` and no sync.
+
+``bdist = min(bdist + 32, 32767)`` at every word, ahead of the decision.
+A window *resets* by setting ``best``, ``runner``, ``bwide``, ``bnarrow``,
+``blast`` and ``wdef`` to 0.
+
+The winner of a window is *accepted* when
+
+.. code-block:: text
+
+   wdef = 0  and  best - runner >= SYNC_MARGIN  and
+   (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
+
+with ``flock`` before the word. A window without an accepted winner gives
+no sync. This covers a blank, a defect, a window that missed its sync and
+a window of heavy noise. A search window that holds two syncs (its start
+lies within 2,048 samples less one frame of a sync, up to 10% of windows
+at +4%) gives no sync either, and the next one takes the reference.
 
 Sync timing
 ~~~~~~~~~~~
@@ -228,6 +284,10 @@ Sync timing
      - 0, 1
      - 0
      - a sync reference is held
+   * - ``swords``
+     - 0 to 512
+     - 0
+     - words of the current search window
    * - ``tsync``
      - -16480 to 17311
      - 0
@@ -237,23 +297,15 @@ Sync timing
      - 0 to 15
      - 0
      - missed syncs since the last confirmed one
-   * - ``adj``
-     - -40 to 40
+   * - ``adj``, ``await``
+     - -512 to 511, 0 to 3
      - 0
-     - reference correction due at the next word
+     - reference correction of a fine event, and the words until it is due
    * - ``second``
      - 0, 1
      - 0
-     - the first window of the reference passed, and its confirmation is
-       sought at two frames
-   * - ``altok``
-     - 0, 1
-     - 0
-     - an alternate reference is held
-   * - ``altpos``
-     - 0 to 32767
-     - 0
-     - distance from the alternate reference to the start of the next word
+     - the first window of the reference passed, and its sync is sought at
+       two frames
    * - ``held``
      - 0, 1
      - 0
@@ -280,80 +332,101 @@ Sync timing
      - 0
      - frequency lock, phase lock
 
-The sync timing of word *n* comes after the run steps and the phase score
+The sync timing of word *n* comes after the pair step and the phase score
 of the word (section "Order within a word"). ``F`` is ``flock`` before the
-word and ``P`` is ``plock`` after the phase score. Let ``t = tsync + 32 -
-adj`` and then set ``adj = 0``, and let ``altpos = min(altpos + 32,
-32767)``.
+word and ``P`` is ``plock`` after the phase score. Let ``t = tsync + 32``,
+less ``adj`` when ``await = 1``, and then ``await = max(await - 1, 0)``.
+With a reference held, ``W = 1024 << second`` is the half width of the
+tracking window.
 
-1. If ``refok = 0`` and a candidate is accepted, it becomes the reference:
-   ``refok = 1``, ``second = 0``, ``tsync = pos - 15456``. Nothing else
-   changes.
-2. If ``refok = 1``, an accepted candidate is *confirmed* when ``|span|
-   <= W`` and ``|dev| <= TOTAL_TOL``, where ``W = 1024`` if ``second = 0``
-   and ``W = 2048`` if ``second = 1``, and
+1. Search window (``refok = 0``). When ``swords = 512`` the window closes.
+   If its winner is accepted it becomes the reference: ``refok = 1``,
+   ``second = 0``, ``tsync = bdist - 15456``. The window resets. Nothing
+   else changes.
+2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
+   By then every pair whose reference point lies inside the window has
+   ended, because a pair ends at most 128 eighths after its point. With
+   ``span = t - bdist``, the spacing error in eighths over one frame or,
+   with ``second = 1``, two, and
 
    .. code-block:: text
 
-      span = t - pos
-      dev  = total - 144 - (span >> (7 + second))
+      dev = best - 144 - (span >> (7 + second))
 
-   ``span`` is the spacing error in eighths, over one frame or, with
-   ``second = 1``, over two. ``dev`` compares the two 9T lengths with 18T
-   at the sampling rate that ``span`` implies (144/15456 is close to
-   1/128), which rejects a candidate that pairs a sync run with a
-   neighbouring data run.
+   the sync is *confirmed* when the winner is accepted and ``|dev| <=
+   TOTAL_TOL``. ``dev`` compares the pair total with 18T at the sampling
+   rate that ``span`` implies (144/15456 is close to 1/128). The window
+   resets after the rules below.
 
    - Confirmed: ``miss = 0``, and then one of the following.
 
      - ``P = 0``: with ``err = span >> second``, a *fine event* occurs if
-       ``|err| > 4*FINE_DEAD``, and then ``adj = (err >> 5) + (err >>
-       7)``. Then ``tsync = pos - 15456``, ``flock = 1`` and ``second =
-       0``.
+       ``|err| > 4*FINE_DEAD``. Then ``tsync = bdist - 15456``, ``flock =
+       1`` and ``second = 0``.
      - ``P = 1`` and ``held = 0``: ``frac = 0``. If ``|span| <=
-       4*FINE_DEAD`` then ``tsync = pos - 15456``, ``held = 1``, ``good =
-       1`` and ``strike = 0``. Otherwise, with ``strike = 0``, the
+       4*FINE_DEAD`` then ``tsync = bdist - 15456``, ``held = 1``, ``good
+       = 1`` and ``strike = 0``. Otherwise, with ``strike = 0``, the
        reference runs on, ``tsync = t - 15456``, and ``strike = 1``. With
        ``strike = 1`` the score has passed on a loop that still slips: a
-       fine event with ``err = span >> 1`` occurs, ``adj = (err >> 5) +
-       (err >> 7)``, ``tsync = pos - 15456`` and ``plock = 0``.
+       fine event with ``err = span >> 1`` occurs, ``tsync = bdist -
+       15456`` and ``plock = 0``.
      - ``P = 1`` and ``held = 1``: with ``s = clampw(span, -PHASE_TOL,
        PHASE_TOL)`` and ``m = frac + s``, ``tsync = t - 15456 - (m >> 3)``
        and ``frac = m - 8*(m >> 3)``. If ``|span| <= PHASE_TOL`` then
        ``good = min(good + 1, 15)`` and ``bad = max(bad - 1, 0)``.
        Otherwise ``bad = min(bad + 1, 15)``, and if ``bad >=
        max(UNLOCK_COUNT, 1)`` a slip is reported: ``plock = 0`` and
-       ``tsync = pos - 15456``.
+       ``tsync = bdist - 15456``.
 
-   - Not confirmed and ``t > W`` (the window has passed): with ``F = 1``
-     a flywheel reference one frame on, ``tsync = t - 15456``, and ``miss =
-     min(miss + 1, 15)``. With ``F = 0`` and ``altok = 1`` the alternate
-     reference takes over, ``tsync = altpos - 15456`` and ``second = 0``.
-     With ``F = 0``, ``altok = 0`` and ``second = 0`` the reference runs on
-     to its second frame, ``tsync = t - 15456`` and ``second = 1``. With
-     ``F = 0``, ``altok = 0`` and ``second = 1`` the reference is dropped,
-     ``refok = 0``. In all four cases ``altok = 0``.
-   - Otherwise ``tsync = t``.
-   - An accepted candidate that is not confirmed becomes the alternate
-     reference, ``altok = 1`` and ``altpos = pos``, unless the window
-     passed in this word with ``F = 0``. A reference that turns out not to
-     be a sync thus costs no more than the rest of its window, because the
-     true sync seen meanwhile takes over.
+   - Not confirmed, ``F = 1``: a flywheel reference one frame on, ``tsync
+     = t - 15456``, and ``miss = min(miss + 1, 15)``.
+   - Not confirmed, ``F = 0``, winner accepted (its ``dev`` failed): the
+     winner becomes the reference, ``tsync = bdist - 15456``, ``second =
+     0``.
+   - No winner, ``F = 0``, ``second = 0``: the reference runs on to its
+     second frame, ``tsync = t - 15456``, ``second = 1``.
+   - No winner, ``F = 0``, ``second = 1``: the reference is dropped,
+     ``refok = 0``.
 
+   While the window is open (``t <= W + 128``) ``tsync = t``.
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
    ``miss = 0``, ``refok = 0``. This is the loss of frequency lock.
 4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 2,
    or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
    "Phase score"). If ``plock = 0`` then ``held = 0``, ``strike = 0``,
-   ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then ``altok = 0`` and
+   ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then
    ``second = 0``.
+5. The pair of the word enters the window as follows. With ``refok = 0``
+   after steps 1 to 4 and ``refok = 1`` before them, or a search window
+   that accepted in step 1, the window resets, ``swords = 0`` and the pair
+   is dropped. With ``refok = 0`` otherwise, the pair enters, ``wdef =
+   wdef OR def(n)`` and ``swords = min(swords, 511) + 1``. With ``refok =
+   1`` and no window closed in this word, the pair enters when ``|t - d|
+   <= W``, and ``wdef = wdef OR def(n)`` when ``t >= -W``.
+
+A fine event of word *n* also sets ``await = 3`` and
+
+.. code-block:: text
+
+   adj = ((err * (bdist + 604)) * 1085) >> 24
+
+so the correction applies to ``t`` of word *n+3*. The correction of a fine
+event reaches the sampling some 19 words (604 eighths) after the decision,
+and the samples between the sync and that point still run at the old rate.
+``adj`` moves the new reference by the phase they gather, ``err`` times
+their length over one frame (1085 is 2^24/15456 rounded), so the next
+spacing measures the corrected rate only. The decision comes ``bdist``
+after the sync, about 1,152 eighths less the span, so ``adj`` is near 11%
+of the error. It is taken three words late so that the product can be
+pipelined. The next tracking window opens more than 13,000 eighths later.
 
 Before frequency lock a missed sync would cost two frames, because at a 4%
 offset a reference cannot run on over it: two frames drift by 1,236
 eighths, outside the one-frame window. A reference whose window passes
-with no other candidate seen therefore waits for a second window at two
-frames, twice as wide, and a sync confirmed there gives a fine event from
-half its span. The two windows do not overlap.
+without a winner therefore waits for a second window at two frames, twice
+as wide, and a sync confirmed there gives a fine event from half its span.
+The two windows do not overlap. A winner whose ``dev`` fails replaces the
+reference, because a reference on a data pair would confirm nothing.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -376,16 +449,17 @@ The score can pass on a loop that still slips slowly, because such a loop
 spends most of its time near the lock point. This happens after a slip
 report while the frequency error that caused it remains. The first syncs
 in phase lock therefore check the score: a span past the dead zone is
-allowed once, since one sync shifted by a 9T run gives it too, and the
-reference runs on. A second one means that the loop slips, so phase lock
-clears and the span over the two frames corrects the frequency.
+allowed once, and the reference runs on. A second one means that the loop
+slips, so phase lock clears and the span over the two frames corrects the
+frequency.
 
-The correction of a fine event reaches the sampling some 20 words after the
-sync, and the samples in between still run at the old rate. ``adj`` moves
-the new reference by that amount, about 3.9% of the error, one word later,
-so the next spacing measures the corrected rate only. A shift of 1/16
-would leave about 2% of the first error in the next spacing (13 eighths
-from a 4% offset) for the acquisition loop to pull in.
+We do not apply the 9T lengths of the accepted pair as the coarse
+frequency estimate of the 9T frequency detector in the lead paper
+(section 2). The pair total has a standard deviation near 3.7 eighths in
+144, or 2.6%, which would leave most of a 4% offset in place and add its
+own noise, while one spacing measures the frequency to 0.02%. The total is
+used only to find the sync and, through ``dev``, to check it against the
+spacing.
 
 Phase score
 ~~~~~~~~~~~
@@ -467,10 +541,10 @@ Order within a word
 For every word the steps run in this order, each using the results of the
 ones before:
 
-1. the run steps of both trackers, and the choice of candidate by ``flock``
-   before the word;
+1. the pair step;
 2. the phase score, which may set or clear ``plock``;
-3. the sync timing, steps 1 to 4, judged with ``plock`` from step 2.
+3. the sync timing, steps 1 to 5, judged with ``plock`` from step 2 and
+   ``flock`` before the word.
 
 So a slip reported by a sync wins over a block that sets phase lock in the
 same word, a block that clears phase lock lets a sync of the same word make
@@ -610,7 +684,7 @@ no result. Each state above changes only in its own stage.
    * - 1
      - crossing flags and fractions of the four pairs
    * - 2
-     - ``E(n)``, ``S(n)``, run trackers
+     - ``E(n)``, ``S(n)``, pair step
    * - 3
      - phase score, sync timing, fine event, ``tr_freq_lock``,
        ``tr_phase_lock``, ``P(n)`` and ``G(n)``
@@ -639,15 +713,18 @@ LOCK_CFG (static):
    * - [7:0]
      - RUN_LO
      - 64
-     - shortest 9T run before frequency lock, eighths of a sample
+     - shortest run of an accepted sync before frequency lock, eighths of a
+       sample
    * - [15:8]
      - RUN_HI
      - 84
-     - longest 9T run before frequency lock, eighths (88 at most)
+     - longest run of an eligible pair and of an accepted sync before
+       frequency lock, eighths (88 at most)
    * - [19:16]
      - RUN_TOL
      - 7
-     - 9T window half width after frequency lock, eighths around 72
+     - half width of the runs of an accepted sync after frequency lock,
+       eighths around 72
    * - [23:20]
      - TOTAL_TOL
      - 8
@@ -698,10 +775,9 @@ LOCK_TIME (static):
      - 2
      - score blocks in a row below zero that clear phase lock
    * - [31:28]
-     - CLUSTER_MARGIN
-     - 2
-     - eighths by which the first of three qualifying runs must exceed the
-       third to keep the first pair
+     - SYNC_MARGIN
+     - 8
+     - eighths by which the winner of a window must exceed its runner-up
 
 A zero count, and a SCORE_MIN of zero, act as one. SCORE_MIN is compared
 with the sum of a whole block, so it must be scaled with the block length.
