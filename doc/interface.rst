@@ -487,10 +487,10 @@ and ignore writes. Classes:
      - LOCK_TIME
      - static
      - RW
-     - 0x22207331
+     - 0x82207331
      - [3:0] LOCK_COUNT, [7:4] UNLOCK_COUNT, [11:8] MISS_COUNT,
        [15:12] SCORE_LOG2, [23:16] SCORE_MIN, [27:24] UNLOCK_BLOCKS,
-       [31:28] CLUSTER_MARGIN, block and sync counts of the lock detector,
+       [31:28] SYNC_MARGIN, block and sync counts of the lock detector,
        meanings in the timing recovery notes
    * - 0x120
      - NCO_INIT

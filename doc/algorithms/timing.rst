@@ -193,9 +193,13 @@ For each word *n*:
 
 A pair is *eligible* when both its runs are at most ``hi = min(RUN_HI,
 88)``. Longer runs come from a missed 2T crossing, a blank or a defect, and
-such a pair never enters a window. A pair is *wide* when both runs lie in
-``[RUN_LO, hi]`` and *narrow* when both lie in ``[72 - RUN_TOL, 72 +
-RUN_TOL]``.
+such a pair never enters a window. A pair is *wide* when its total lies in
+``[2*RUN_LO, 2*hi]`` and *narrow* when both its runs lie in ``[72 -
+RUN_TOL, 72 + RUN_TOL]``. Before frequency lock the acquisition gains move
+the sampling phase by up to a tenth of a sample per word, so single runs of
+a sync read from 58 to 80 eighths at 0.8 Gbit/s, and only the total is
+checked. After frequency lock the narrow window also keeps the 8T-9T pair
+beside a sync out.
 
 Pairs are formed at the first crossing of a word after a word with one
 crossing only. A pair that ends at a later crossing of a word, or whose
@@ -380,12 +384,9 @@ tracking window.
 
    - Not confirmed, ``F = 1``: a flywheel reference one frame on, ``tsync
      = t - 15456``, and ``miss = min(miss + 1, 15)``.
-   - Not confirmed, ``F = 0``, winner accepted (its ``dev`` failed): the
-     winner becomes the reference, ``tsync = bdist - 15456``, ``second =
-     0``.
-   - No winner, ``F = 0``, ``second = 0``: the reference runs on to its
+   - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
      second frame, ``tsync = t - 15456``, ``second = 1``.
-   - No winner, ``F = 0``, ``second = 1``: the reference is dropped,
+   - Not confirmed, ``F = 0``, ``second = 1``: the reference is dropped,
      ``refok = 0``.
 
    While the window is open (``t <= W + 128``) ``tsync = t``.
@@ -399,10 +400,12 @@ tracking window.
 5. The pair of the word enters the window as follows. With ``refok = 0``
    after steps 1 to 4 and ``refok = 1`` before them, or a search window
    that accepted in step 1, the window resets, ``swords = 0`` and the pair
-   is dropped. With ``refok = 0`` otherwise, the pair enters, ``wdef =
-   wdef OR def(n)`` and ``swords = min(swords, 511) + 1``. With ``refok =
-   1`` and no window closed in this word, the pair enters when ``|t - d|
-   <= W``, and ``wdef = wdef OR def(n)`` when ``t >= -W``.
+   is dropped. With ``refok = 0`` otherwise, a word with ``def(n)`` set
+   resets the window and sets ``swords = 0``, so the next search window
+   starts after the defect, and any other word enters its pair and sets
+   ``swords = swords + 1``. With ``refok = 1`` and no window closed in this
+   word, the pair enters when ``|t - d| <= W``, and ``wdef = wdef OR
+   def(n)`` when ``t >= -W``.
 
 A fine event of word *n* also sets ``await = 3`` and
 
@@ -425,8 +428,10 @@ offset a reference cannot run on over it: two frames drift by 1,236
 eighths, outside the one-frame window. A reference whose window passes
 without a winner therefore waits for a second window at two frames, twice
 as wide, and a sync confirmed there gives a fine event from half its span.
-The two windows do not overlap. A winner whose ``dev`` fails replaces the
-reference, because a reference on a data pair would confirm nothing.
+The two windows do not overlap. A winner whose ``dev`` fails is treated as
+no winner rather than as a new reference. It is most often the 8T-9T pair
+beside a sync whose other run merged with a missed 2T crossing, and a
+reference on it would shift the next spacing by 9T.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -665,7 +670,9 @@ They change only while disabled.
 
 A word with ``def(n)`` set makes no phase update, holds the frequency and
 discards the run measurement in progress. The sync timer keeps counting
-through a defect, so a short defect costs no sync.
+through a defect. A defect word inside a tracking window costs the sync of
+that window, because a data pair must not stand in for a sync that the
+defect hid, and a defect word restarts the search window.
 
 Pipeline and latency
 --------------------
@@ -713,13 +720,13 @@ LOCK_CFG (static):
    * - [7:0]
      - RUN_LO
      - 64
-     - shortest run of an accepted sync before frequency lock, eighths of a
-       sample
+     - half the smallest total of an accepted sync before frequency lock,
+       eighths of a sample
    * - [15:8]
      - RUN_HI
      - 84
-     - longest run of an eligible pair and of an accepted sync before
-       frequency lock, eighths (88 at most)
+     - longest run of an eligible pair, and half the largest total of an
+       accepted sync before frequency lock, eighths (88 at most)
    * - [19:16]
      - RUN_TOL
      - 7

@@ -4,8 +4,14 @@ from . import constants as C
 
 FRAME = 15456  # one 1,932-bit frame in eighths
 SYNC_LENGTH = 72  # one 9T run in eighths
+SYNC_TOTAL = 144  # the 9T-9T pair in eighths
 RUN_LIMIT = 88
 WINDOW = 1024
+WINDOW_LAG = 128  # a pair ends at most this far after its reference point
+SEARCH_WORDS = 512  # one frame plus the capture range
+DIST_MAX = 32767
+CORRECTION_LAG = 604  # eighths from a fine event to its effect on the sampling
+ADJ_WAIT = 3  # words from a fine event to its reference correction
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
@@ -53,67 +59,82 @@ def lock_fields(lock_cfg, lock_time):
         "score_log2": _clampw((lock_time >> 12) & 0xF, SCORE_LOG2_MIN, SCORE_LOG2_MAX),
         "score_min": max((lock_time >> 16) & 0xFF, 1),
         "unlock_blocks": max((lock_time >> 24) & 0xF, 1),
-        "cluster_margin": (lock_time >> 28) & 0xF,
+        "sync_margin": (lock_time >> 28) & 0xF,
     }
 
 
-class RunTracker:
-    """Runs between crossings and 9T-9T candidates for one 9T window."""
+class PairTracker:
+    """Runs between crossings and the pair totals formed at the crossings."""
 
-    def __init__(self, low, high, margin=0):
-        self.low = low
-        self.high = high
-        self.margin = margin
+    def __init__(self):
         self.age = 255
-        self.prev9 = 0
         self.prevlen = 0
-        self.pend = 0
-        self.ptotal = 0
-        self.ppos = 0
+        self.single = 0
+        self.chain = 0
 
     def step(self, defect, positions):
-        """Returns (total, distance) of the candidate accepted in this word, or None."""
-        self.ppos = min(self.ppos + 32, 1023)
-
+        """Returns (total, distance, first run, second run, neighbour) of the
+        pair formed in this word, or None."""
         if defect:
-            self.prev9 = 0
-            self.pend = 0
+            self.single = 0
+            self.chain = 0
             self.age = 255
             return None
         if not positions:
             self.age = min(self.age + 32, 255)
             return None
 
-        accepted = None
+        pair = None
         length = self.age + positions[0]
-        ok = int(self.low <= length <= self.high)
-
-        # Waiting candidate. A qualifying run after it is taken as the 8T data
-        # run next to the sync when it is clearly shorter than the first run.
-        kept = 0
-        if self.pend:
-            if length <= self.high and not ok:
-                accepted = (self.ptotal, self.ppos)
-            elif ok and self.ptotal - self.prevlen - length > self.margin:
-                accepted = (self.ptotal, self.ppos)
-                kept = 1
-            self.pend = 0
-
-        # New candidate, placed at (c0 + 2 c1 + c2) / 4 of its three crossings
-        if self.prev9 and ok and not kept:
-            total = self.prevlen + length
+        if self.single:
             distance = self.age + 32 - ((length - self.prevlen) >> 2)
-            if len(positions) >= 2:
-                accepted = (total, distance)
-            else:
-                self.pend = 1
-                self.ptotal = total
-                self.ppos = distance
+            pair = (self.prevlen + length, distance, self.prevlen, length, self.chain)
 
-        self.prev9 = int(ok and len(positions) == 1 and not kept)
+        one = int(len(positions) == 1)
+        self.chain = self.single & one
+        self.single = one
         self.prevlen = min(length, 255)
         self.age = 32 - positions[-1]
-        return accepted
+        return pair
+
+
+class WindowMax:
+    """Largest pair total of a window, its position and the runner-up."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.best = 0
+        self.dist = 0
+        self.wide = 0
+        self.narrow = 0
+        self.last = 0
+        self.runner = 0
+        self.defect = 0
+
+    def age(self):
+        self.dist = min(self.dist + 32, DIST_MAX)
+
+    def enter(self, pair, wide, narrow):
+        total, distance, _, _, neighbour = pair
+        beside = neighbour and self.last
+        if total > self.best:
+            if not beside:
+                self.runner = self.best
+            self.best = total
+            self.dist = distance
+            self.wide = wide
+            self.narrow = narrow
+            self.last = 1
+            return
+        if not beside:
+            self.runner = max(self.runner, total)
+        self.last = 0
+
+    def accepted(self, margin, flock):
+        runs = self.narrow if flock else self.wide
+        return bool(not self.defect and self.best - self.runner >= margin and runs)
 
 
 class TimingLoop:
@@ -157,15 +178,15 @@ class TimingLoop:
         self.d_last = 0  # d(4n-1)
 
         # Frequency detector
-        margin = f["cluster_margin"]
-        self.wide = RunTracker(f["run_lo"], min(f["run_hi"], RUN_LIMIT), margin)
-        self.narrow = RunTracker(SYNC_LENGTH - f["run_tol"], SYNC_LENGTH + f["run_tol"], margin)
+        self.pairs = PairTracker()
+        self.window = WindowMax()
+        self.swords = 0
         self.refok = 0
         self.tsync = 0
         self.miss = 0
         self.adj = 0
-        self.altok = 0
-        self.altpos = 0
+        self.adj_wait = 0
+        self.accepted = None
         self.good = 0
         self.bad = 0
         self.second = 0
@@ -207,94 +228,149 @@ class TimingLoop:
             for k in range(1, 5)
         ]
 
-    def _sync_timing(self, candidate, flock_before, plock_now):
-        """Sync timing steps 1 to 3, with plock after the score block of the
+    def _pair_flags(self, pair):
+        """Eligible, wide and narrow, from the two runs of a pair."""
+        f = self.fields
+        high = min(f["run_hi"], RUN_LIMIT)
+        runs = pair[2:4]
+        eligible = all(run <= high for run in runs)
+        wide = int(2 * f["run_lo"] <= pair[0] <= 2 * high)
+        tol = f["run_tol"]
+        narrow = int(all(SYNC_LENGTH - tol <= run <= SYNC_LENGTH + tol for run in runs))
+        return eligible, wide, narrow
+
+    def _sync_timing(self, pair, defect, flock_before, plock_now):
+        """Sync timing steps 1 to 5, with plock after the score block of the
         word. Returns the fine event error or None."""
         f = self.fields
-        t = self.tsync + 32 - self.adj
-        self.adj = 0
-        self.altpos = min(self.altpos + 32, 32767)
+        t = self.tsync + 32
+        if self.adj_wait == 1:
+            t -= self.adj
+        self.adj_wait = max(self.adj_wait - 1, 0)
         self.flywheel = 0
+        self.accepted = None
+        window = self.window
+        window.age()
+        refok_before = self.refok
         event = None
+        closed = False
+        width = WINDOW << self.second
 
-        # First reference
         if not self.refok:
-            if candidate is not None:
-                self.refok = 1
-                self.second = 0
-                self.tsync = candidate[1] - FRAME
-            return None
-
-        # Spacing check, over two frames once the first window has passed
-        window = WINDOW << self.second
-        confirmed = False
-        if candidate is not None:
-            total, pos = candidate
-            span = t - pos
-            dev = total - 144 - (span >> (7 + self.second))
-            confirmed = abs(span) <= window and abs(dev) <= f["total_tol"]
-
-        passed = False
-        if confirmed:
-            self.miss = 0
-            if not plock_now:
-                error = span >> self.second
-                if abs(error) > 4 * f["fine_dead"]:
-                    event = error
-                    self.adj = (error >> 5) + (error >> 7)
-                self.tsync = pos - FRAME
-                self.flock = 1
-                self.second = 0
-            elif not self.held:
-                self.frac = 0
-                if abs(span) <= 4 * f["fine_dead"]:
-                    self.tsync = pos - FRAME
-                    self.held = 1
-                    self.good = 1
-                    self.strike = 0
-                elif not self.strike:
-                    # One wide span can be a sync shifted by a 9T run, so
-                    # the reference runs on
-                    self.tsync = t - FRAME
-                    self.strike = 1
-                else:
-                    # A second one means that the score passed on a loop
-                    # that slips: the two-frame span is a frequency error
-                    error = span >> 1
-                    event = error
-                    self.adj = (error >> 5) + (error >> 7)
-                    self.tsync = pos - FRAME
-                    self.plock = 0
-            else:
-                self._phase_sync(t, pos, span)
-        elif t > window:
-            passed = True
-            if flock_before:
-                self.tsync = t - FRAME
-                self.miss = min(self.miss + 1, 15)
-                self.flywheel = 1
-            elif self.altok:
-                self.tsync = self.altpos - FRAME
-                self.second = 0
-            elif not self.second:
-                self.tsync = t - FRAME
-                self.second = 1
-            else:
-                self.refok = 0
-            self.altok = 0
+            # Search window
+            if self.swords == SEARCH_WORDS:
+                closed = True
+                self.swords = 0
+                if window.accepted(f["sync_margin"], flock_before):
+                    self.accepted = (window.best, window.dist)
+                    self.refok = 1
+                    self.second = 0
+                    self.tsync = window.dist - FRAME
+        elif t > width + WINDOW_LAG:
+            closed = True
+            event = self._close(t, flock_before, plock_now)
         else:
             self.tsync = t
+        self._frequency_loss()
 
-        # Alternate reference
-        if candidate is not None and not confirmed and not (passed and not flock_before):
-            self.altok = 1
-            self.altpos = candidate[1]
+        # The pair of the word enters the window
+        if closed:
+            window.reset()
+        if refok_before and not self.refok or (closed and not refok_before and self.refok):
+            window.reset()
+            self.swords = 0
+        elif not self.refok and defect:
+            window.reset()
+            self.swords = 0
+        elif not self.refok:
+            self._enter(pair)
+            self.swords += 1
+        elif not closed:
+            if pair is not None and abs(t - pair[1]) <= width:
+                self._enter(pair)
+            elif pair is not None:
+                window.last = 0
+            if t >= -width:
+                window.defect |= defect
+        elif pair is not None:
+            window.last = 0
+        return event
 
-        # Loss of frequency lock
-        if self.flock and self.miss >= f["miss_count"]:
+    def _close(self, t, flock_before, plock_now):
+        """Decision of a tracking window at timer t. Returns the fine event
+        error or None."""
+        f = self.fields
+        window = self.window
+        winner = window.accepted(f["sync_margin"], flock_before)
+        pos = window.dist
+        span = t - pos
+        dev = window.best - SYNC_TOTAL - (span >> (7 + self.second))
+        event = None
+        if winner:
+            self.accepted = (window.best, pos)
+        if winner and abs(dev) <= f["total_tol"]:
+            event = self._confirmed(t, pos, span, plock_now)
+        elif flock_before:
+            self.tsync = t - FRAME
+            self.miss = min(self.miss + 1, 15)
+            self.flywheel = 1
+        elif not self.second:
+            self.tsync = t - FRAME
+            self.second = 1
+        else:
+            self.refok = 0
+        if event is not None:
+            self.adj = ((event * (pos + CORRECTION_LAG)) * EVENT_SCALE) >> 24
+            self.adj_wait = ADJ_WAIT
+        return event
+
+    def _frequency_loss(self):
+        if self.flock and self.miss >= self.fields["miss_count"]:
             self.flock = 0
             self.miss = 0
             self.refok = 0
+
+    def _enter(self, pair):
+        if pair is None:
+            return
+        eligible, wide, narrow = self._pair_flags(pair)
+        if eligible:
+            self.window.enter(pair, wide, narrow)
+        else:
+            self.window.last = 0
+
+    def _confirmed(self, t, pos, span, plock_now):
+        """A confirmed sync. Returns the fine event error or None."""
+        f = self.fields
+        event = None
+        self.miss = 0
+        if not plock_now:
+            error = span >> self.second
+            if abs(error) > 4 * f["fine_dead"]:
+                event = error
+            self.tsync = pos - FRAME
+            self.flock = 1
+            self.second = 0
+        elif not self.held:
+            self.frac = 0
+            if abs(span) <= 4 * f["fine_dead"]:
+                self.tsync = pos - FRAME
+                self.held = 1
+                self.good = 1
+                self.strike = 0
+            elif not self.strike:
+                # One wide span can be a sync shifted by a run, so the
+                # reference runs on
+                self.tsync = t - FRAME
+                self.strike = 1
+            else:
+                # A second one means that the score passed on a loop that
+                # slips, and the two-frame span is a frequency error
+                event = span >> 1
+                self.tsync = pos - FRAME
+                self.plock = 0
+        else:
+            self._phase_sync(t, pos, span)
         return event
 
     def _phase_sync(self, t, pos, span):
@@ -357,7 +433,6 @@ class TimingLoop:
             self.good = 0
             self.bad = 0
         if not self.refok:
-            self.altok = 0
             self.second = 0
 
     def step(self, x, defect=0, marker=0, mask=0):
@@ -386,15 +461,13 @@ class TimingLoop:
         if defect:
             score = 0
 
-        # Run trackers and sync timing
+        # Pairs and sync timing
         flock_before = self.flock
         good_before = self.good
-        wide = self.wide.step(defect, positions)
-        narrow = self.narrow.step(defect, positions)
-        candidate = narrow if flock_before else wide
+        pair = self.pairs.step(defect, positions)
         self._phase_score(score, defect, flock_before)
         plock_block = self.plock
-        event = self._sync_timing(candidate, flock_before, plock_block)
+        event = self._sync_timing(pair, defect, flock_before, plock_block)
         self._lock_flags(plock_block, event)
 
         # Event steps, oldest first. They advance on a defect word too, so
@@ -423,7 +496,8 @@ class TimingLoop:
                 "freq_lock": self.flock,
                 "phase_lock": self.plock,
                 "phase_error": phase_error,
-                "candidate": candidate,
+                "pair": pair,
+                "sync": self.accepted,
                 "event": event,
                 "sync_miss": self.flywheel,
                 "integrator": self.integrator,

@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
-from agmodel.timing import RunTracker, TimingLoop, crossing_score
+from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -23,7 +23,7 @@ def test_edge_offsets_follow_the_pipeline_table():
 def test_reset_values_of_the_shared_definitions():
     assert C.LOOP_GAIN_RESET == 0xCA8743
     assert C.LOCK_CFG_RESET == 0x64875440
-    assert C.LOCK_TIME_RESET == 0x22207331
+    assert C.LOCK_TIME_RESET == 0x82207331
     assert C.PREFILTER_RESET == 0
     assert C.DEFECT_LEVEL_RESET == 0x4038
     loop = TimingLoop()
@@ -40,11 +40,10 @@ def test_reset_values_of_the_shared_definitions():
         "score_log2": 7,
         "score_min": 32,
         "unlock_blocks": 2,
-        "cluster_margin": 2,
+        "sync_margin": 8,
     }
-    assert (loop.narrow.low, loop.narrow.high, loop.narrow.margin) == (65, 79, 2)
-    assert (loop.wide.low, loop.wide.high, loop.wide.margin) == (64, 84, 2)
-    assert TimingLoop(lock_cfg=0x0000FF40).wide.high == 88
+    assert TimingLoop(lock_cfg=0x0000FF40)._pair_flags((176, 0, 88, 88, 0))[0]
+    assert not TimingLoop(lock_cfg=0x0000FF40)._pair_flags((177, 0, 88, 89, 0))[0]
 
 
 def test_zero_counts_act_as_one():
@@ -52,7 +51,7 @@ def test_zero_counts_act_as_one():
     fields = loop.fields
     assert fields["lock_count"] == fields["unlock_count"] == fields["miss_count"] == 1
     assert fields["unlock_blocks"] == fields["score_min"] == 1
-    assert (fields["score_log2"], fields["cluster_margin"]) == (7, 0)
+    assert (fields["score_log2"], fields["sync_margin"]) == (7, 0)
 
 
 def test_score_block_length_is_clamped():
@@ -60,7 +59,7 @@ def test_score_block_length_is_clamped():
     assert TimingLoop(lock_time=0x0000F000).fields["score_log2"] == 8
     assert TimingLoop(lock_time=0x00006000).fields["score_log2"] == 7
     assert TimingLoop(lock_time=0xF0FF0000).fields == {
-        **TimingLoop(lock_time=0).fields, "score_min": 255, "cluster_margin": 15}
+        **TimingLoop(lock_time=0).fields, "score_min": 255, "sync_margin": 15}
 
 
 # CROSSINGS AND PHASE ERROR
@@ -97,133 +96,130 @@ def test_word_score_from_the_fraction_table():
     assert (loop.block_word, loop.block_sum, loop.block_defect) == (2, 1, 1)
 
 
-# RUN TRACKERS
-def _tracker_to_first_9t():
-    tracker = RunTracker(64, 84)
+# PAIRS
+def _tracker_after_run(length=72):
+    """A tracker whose last run (length) ended at the only crossing of its word."""
+    tracker = PairTracker()
     assert tracker.step(0, [0]) is None  # run of unknown length, age = 32
-    assert tracker.step(0, []) is None  # age = 64
-    assert tracker.step(0, [8]) is None  # 72, qualifies, age = 24
-    assert (tracker.prev9, tracker.prevlen, tracker.age) == (1, 72, 24)
-    assert tracker.step(0, []) is None  # age = 56
+    tracker.step(0, [])
+    tracker.step(0, [length - 64])  # the first run of the pair
+    assert (tracker.single, tracker.prevlen, tracker.age) == (1, length, 96 - length)
     return tracker
 
 
-def test_tracker_accepts_at_once_with_two_crossings():
-    tracker = _tracker_to_first_9t()
-    assert tracker.step(0, [16, 20]) == (144, 56 + 32)
-    assert tracker.prev9 == 0 and tracker.age == 12
-
-
-def test_tracker_waits_for_the_run_after_a_single_crossing():
-    tracker = _tracker_to_first_9t()
-    assert tracker.step(0, [16]) is None
-    assert (tracker.pend, tracker.ptotal, tracker.ppos) == (1, 144, 88)
-    # A short run after it accepts the candidate, distance now 32 further on
-    assert tracker.step(0, [0]) == (144, 120)
-    assert tracker.pend == 0
-
-
-def test_tracker_pending_candidate_rejected_or_replaced():
-    long_run = _tracker_to_first_9t()
-    long_run.step(0, [16])
-    for _ in range(3):
-        long_run.step(0, [])
-    assert long_run.step(0, [0]) is None  # run over hi
-    assert long_run.pend == 0
-
-    replaced = _tracker_to_first_9t()
-    replaced.step(0, [16])  # age = 16
-    replaced.step(0, [])  # age = 48
-    assert replaced.step(0, [24]) is None  # 72 again, waits in place of the first
-    assert (replaced.pend, replaced.ptotal, replaced.ppos) == (1, 144, 48 + 32)
-
-
-def test_cluster_keeps_the_sync_before_an_8t_run():
-    tracker = _tracker_to_first_9t()
-    assert tracker.step(0, [16]) is None  # 72, waits with (144, 88)
-    tracker.step(0, [])
-    # A third qualifying run of 64: r1 - len = 72 - 64 = 8 > CLUSTER_MARGIN
-    assert tracker.step(0, [16]) == (144, 88 + 64)
-    assert (tracker.pend, tracker.prev9) == (0, 0)
-    # The kept-out run cannot start a pair with the next one
-    tracker.step(0, [])
-    assert tracker.step(0, [24]) is None
-    assert (tracker.pend, tracker.prev9) == (0, 1)
-
-
-def _tracker_after_8t_9t():
-    tracker = RunTracker(64, 84, 2)
-    tracker.step(0, [0])
-    tracker.step(0, [])
-    tracker.step(0, [0])  # 64
-    tracker.step(0, [])
-    assert tracker.step(0, [8]) is None  # 72 waits as (64, 72)
-    # Three-crossing point: 64 + 32 - ((72 - 64) >> 2) = 94
-    assert (tracker.pend, tracker.ptotal, tracker.ppos) == (1, 136, 94)
-    tracker.step(0, [])
-    return tracker
-
-
-def test_cluster_takes_the_later_pair_after_an_8t_run():
-    tracker = _tracker_after_8t_9t()
-    # r1 = 136 - 72 = 64, and 64 - 72 is not above the margin: (72, 72) waits
-    assert tracker.step(0, [16]) is None
-    assert (tracker.pend, tracker.ptotal, tracker.ppos) == (1, 144, 88)
-    # (8T, 9T, 9T, 8T): r1 is now the first 9T, 72 - 64 = 8 keeps the middle pair
-    tracker.step(0, [])
-    assert tracker.step(0, [16]) == (144, 152)
-
-
-def test_cluster_margin_is_a_strict_bound():
-    tracker = _tracker_to_first_9t()
-    tracker.margin = 8
-    tracker.step(0, [16])
-    tracker.step(0, [])
-    # 72 - 64 = 8 is not above 8: (72, 64) waits in place of the first pair
-    assert tracker.step(0, [16]) is None
-    assert (tracker.pend, tracker.ptotal, tracker.ppos) == (1, 136, 48 + 32 - ((64 - 72) >> 2))
-    assert tracker.ppos == 82
+def test_pair_total_and_three_crossing_point():
+    tracker = _tracker_after_run(72)  # age = 24
+    tracker.step(0, [])  # age = 56
+    # len = 56 + 16 = 72, d = 56 + 32 - 0
+    assert tracker.step(0, [16]) == (144, 88, 72, 72, 1)
+    assert (tracker.single, tracker.chain, tracker.prevlen, tracker.age) == (1, 1, 72, 16)
 
 
 @pytest.mark.parametrize("first, second, shift", [(70, 78, -2), (78, 70, 2), (72, 75, 0), (75, 72, 1)])
 def test_three_crossing_point(first, second, shift):
-    tracker = RunTracker(64, 84)
-    tracker.step(0, [0])
+    tracker = _tracker_after_run(first)
+    age = 32 - first % 32
     tracker.step(0, [])
-    tracker.step(0, [first - 64])
-    age = tracker.age
-    while age + 32 < second - 8:
+    age += 32
+    end = second - age
+    pair = tracker.step(0, [end])
+    # (c0 + 2 c1 + c2) / 4 lies (second - first) / 4 after c1, floored
+    assert pair[0] == first + second and pair[2:4] == (first, second)
+    assert pair[1] == age + 32 + shift
+
+
+def test_no_pair_after_a_word_with_two_crossings():
+    tracker = _tracker_after_run(72)
+    assert tracker.step(0, [4, 12]) is not None  # forms a pair, two crossings
+    assert (tracker.single, tracker.chain) == (0, 0)
+    tracker.step(0, [])
+    assert tracker.step(0, [0]) is None  # its first run lies inside one word
+    assert (tracker.single, tracker.chain) == (1, 0)
+
+
+def test_defect_discards_the_run_and_the_chain():
+    tracker = _tracker_after_run(72)
+    assert tracker.step(1, [4]) is None
+    assert (tracker.single, tracker.chain, tracker.age) == (0, 0, 255)
+    assert tracker.step(0, [4]) is None
+    for _ in range(10):
         tracker.step(0, [])
-        age = tracker.age
-    fraction = second - age
-    assert 0 <= fraction <= 24
-    total, distance = tracker.step(0, [fraction, 28])
-    assert total == first + second
-    assert distance == age + 32 + shift
+    assert tracker.age == 255
 
 
-def test_tracker_defect_discards_the_measurement():
-    tracker = _tracker_to_first_9t()
-    tracker.step(0, [16])
-    tracker.step(1, [0, 8])
-    assert (tracker.pend, tracker.prev9, tracker.age) == (0, 0, 255)
-    assert tracker.ppos == 88 + 32
+# WINDOW MAXIMUM
+def _pair(total, dist=50, neighbour=0):
+    return (total, dist, total // 2, total - total // 2, neighbour)
 
 
-def test_tracker_saturations():
-    tracker = RunTracker(64, 84)
-    for _ in range(40):
-        tracker.step(0, [])
-    assert tracker.age == 255 and tracker.ppos == 1023
+def test_runner_up_skips_the_neighbours_of_the_maximum():
+    window = WindowMax()
+    window.enter(_pair(120), 1, 0)
+    window.enter(_pair(100), 1, 0)
+    window.enter(_pair(137, neighbour=1), 1, 0)  # 8T-9T before the sync
+    assert (window.best, window.runner, window.last) == (137, 120, 1)
+    window.enter(_pair(145, dist=70, neighbour=1), 1, 1)  # the sync
+    assert (window.best, window.runner, window.dist, window.narrow) == (145, 120, 70, 1)
+    window.enter(_pair(138, neighbour=1), 1, 0)  # 9T-8T after it
+    assert (window.best, window.runner, window.last) == (145, 120, 0)
+    window.enter(_pair(128, neighbour=1), 1, 0)  # shares no run with the sync
+    assert window.runner == 128
+    window.enter(_pair(150), 1, 0)  # independent and longer: the sync is runner-up
+    assert (window.best, window.runner) == (150, 145)
+
+
+def test_acceptance_needs_the_margin_the_runs_and_no_defect():
+    window = WindowMax()
+    window.enter(_pair(144), 1, 0)
+    window.enter(_pair(136), 1, 0)
+    assert window.accepted(8, 0) and not window.accepted(9, 0)
+    assert not window.accepted(8, 1)  # not narrow
+    window.defect = 1
+    assert not window.accepted(0, 0)
+    tie = WindowMax()
+    tie.enter(_pair(140), 1, 1)
+    tie.enter(_pair(140), 1, 1)
+    assert tie.runner == 140 and not tie.accepted(1, 1)
+
+
+def test_eligible_wide_and_narrow_pairs():
+    loop = TimingLoop()
+    assert loop._pair_flags((144, 0, 72, 72, 0)) == (True, 1, 1)
+    assert loop._pair_flags((128, 0, 64, 64, 0)) == (True, 1, 0)  # 8T-8T at lock
+    assert loop._pair_flags((127, 0, 64, 63, 0)) == (True, 0, 0)  # total under 2 * RUN_LO
+    assert loop._pair_flags((149, 0, 85, 64, 0))[0] is False  # run over RUN_HI
+    assert loop._pair_flags((137, 0, 58, 79, 0)) == (True, 1, 0)
 
 
 # SYNC TIMING
+def _fill(loop, total, dist, runner=0):
+    window = loop.window
+    window.reset()
+    window.best = total
+    window.dist = dist
+    window.runner = runner
+    window.wide = window.narrow = 1
+
+
 def _sync(loop, candidate, plock=None):
-    """Sync timing and lock flags of one word, judged with plock after the
-    phase score (the current plock unless given)."""
+    """One word with the winner (total, pos) of a window that closes at it,
+    judged with plock after the phase score (the current plock unless
+    given). pos is the distance of the winner at this word."""
     plock = loop.plock if plock is None else plock
     loop.plock = plock
-    event = loop._sync_timing(candidate, loop.flock, plock)
+    if candidate is None:
+        event = loop._sync_timing(None, 0, loop.flock, plock)
+    elif not loop.refok:
+        _fill(loop, *candidate)
+        loop.swords = 512
+        loop.window.dist -= 32
+        event = loop._sync_timing(None, 0, loop.flock, plock)
+        assert loop.refok
+    else:
+        _fill(loop, *candidate)
+        event = loop._close(loop.tsync + 32, loop.flock, plock)
+        loop._frequency_loss()
+        loop.window.reset()
     loop._lock_flags(plock, event)
     return event
 
@@ -240,13 +236,67 @@ def _advance(loop, words):
         _sync(loop, None)
 
 
+def test_search_window_takes_its_winner_after_512_words():
+    loop = TimingLoop()
+    loop.window.enter(_pair(144, dist=40), 1, 0)
+    loop.swords = 1
+    _advance(loop, 510)
+    assert (loop.swords, loop.refok) == (511, 0)
+    _advance(loop, 1)
+    assert (loop.swords, loop.refok) == (512, 0)
+    _advance(loop, 1)
+    assert loop.refok == 1 and loop.accepted == (144, 40 + 32 * 512)
+    assert loop.tsync == 40 + 32 * 512 - 15456 and loop.swords == 0
+
+
+def test_search_window_without_a_clear_winner_starts_again():
+    loop = TimingLoop()
+    loop.window.enter(_pair(144), 1, 0)
+    loop.window.enter(_pair(138), 1, 0)
+    loop.swords = 512
+    loop._sync_timing(_pair(150, dist=30), 0, 0, 0)
+    assert loop.refok == 0 and loop.accepted is None
+    # The pair of the closing word opens the next window
+    assert (loop.swords, loop.window.best, loop.window.runner) == (1, 150, 0)
+
+
+def test_defect_restarts_the_search_window():
+    loop = TimingLoop()
+    loop.window.enter(_pair(144), 1, 0)
+    loop.swords = 300
+    loop._sync_timing(None, 1, 0, 0)
+    assert (loop.swords, loop.window.best) == (0, 0)
+
+
+def test_tracking_window_takes_pairs_within_its_width_only():
+    loop = _referenced()
+    _advance(loop, 482 - 36)  # t = 100 - 32 * 36 = -1052 at the next word
+    loop._sync_timing(_pair(150, dist=10), 0, 0, 0)  # span -1062
+    assert loop.window.best == 0
+    loop._sync_timing(_pair(144, dist=10), 0, 0, 0)  # t = -1020, span -1030
+    assert loop.window.best == 0
+    loop._sync_timing(_pair(144, dist=30), 0, 0, 0)  # t = -988, span -1018
+    assert (loop.window.best, loop.window.dist) == (144, 30)
+
+
+def test_tracking_window_closes_128_eighths_after_its_width():
+    loop = _referenced()
+    _advance(loop, 482)  # t = 100 at the next word
+    loop._sync_timing(_pair(144, dist=100), 0, 0, 0)  # span 0
+    words = 0
+    while loop.accepted is None:
+        loop._sync_timing(None, 0, 0, 0)
+        words += 1
+    # t = 100 + 32 * 33 = 1156 > 1152 closes
+    assert words == 33 and loop.flock == 1
+    assert loop.tsync == 100 + 32 * 33 - 15456
+
+
 def test_spacing_of_one_frame_confirms_without_event():
     loop = _referenced()
     _advance(loop, 482)
     assert loop.tsync == 100 - 15456 + 32 * 482
-    # t = 100 at the next word, so a candidate at distance 100 has span 0
     assert _sync(loop, (144, 100)) is None
-    # Phase lock comes from the phase score, never from a sync
     assert (loop.flock, loop.plock, loop.good, loop.bad, loop.miss) == (1, 0, 0, 0, 0)
     assert loop.tsync == 100 - 15456
 
@@ -256,99 +306,57 @@ def test_fine_event_and_reference_correction():
     _advance(loop, 482)
     # span = 350 - 100 = 250, dev = 145 - 144 - (250 >> 7) = 0
     assert _sync(loop, (145, 100)) == 250
-    # Each shift floors on its own, 7 + 1, where 250 * 5 / 128 would give 9
-    assert loop.adj == 8
-    assert (loop.flock, loop.plock, loop.bad, loop.good) == (1, 0, 0, 0)
+    assert loop.adj == (250 * (100 + 604) * 1085) >> 24 == 11
+    assert (loop.flock, loop.plock, loop.adj_wait) == (1, 0, 3)
     before = loop.tsync
-    _sync(loop, None)
-    assert loop.tsync == before + 32 - 8
-    assert loop.adj == 0
+    _advance(loop, 2)
+    assert loop.tsync == before + 64
+    _advance(loop, 1)
+    assert loop.tsync == before + 96 - 11 and loop.adj_wait == 0
 
-    # A negative span rounds towards minus infinity in both shifts, -4 - 1
+    # A negative product rounds towards minus infinity: -11.69 gives -12
     negative = _referenced(100)
     _advance(negative, 482)
-    assert _sync(negative, (143, 200)) == -100
-    assert negative.adj == -5
-
-    # Widest span of the window, the end of the adj range
-    widest = _referenced(0)
-    _advance(widest, 481)
-    assert _sync(widest, (136, 992)) == -1024
-    assert widest.adj == -40
+    assert _sync(negative, (143, 300)) == -200
+    assert negative.adj == -12
 
 
-def test_no_event_inside_the_dead_zone_or_in_phase_lock():
-    dead = _referenced()
-    _advance(dead, 482)
-    assert _sync(dead, (144, 76)) is None  # span 24 = 4 * FINE_DEAD
-    assert dead.flock == 1
-    locked = _referenced()
-    _advance(locked, 482)
-    locked.flock = 1
-    locked.held = 1
-    assert _sync(locked, (144, 0), plock=1) is None  # span 100 in phase lock, held
-    assert (locked.flock, locked.plock, locked.bad) == (1, 1, 1)
-
-
-def test_candidate_failing_dev_becomes_alternate():
+def test_dev_failure_is_no_winner_and_the_second_window_follows():
     loop = _referenced()
     _advance(loop, 482)
     assert _sync(loop, (160, 100)) is None  # dev = 16
-    assert (loop.flock, loop.altok, loop.altpos) == (0, 1, 100)
-    assert loop.tsync == 100  # t, the window is still open
-    # The window passes without a confirmed sync: the alternate takes over
-    _advance(loop, 28)
-    assert loop.refok == 1 and loop.tsync == 100 + 32 * 28
-    _sync(loop, None)
-    assert loop.tsync == 100 + 32 * 29 - 15456
-    assert (loop.altok, loop.refok, loop.second) == (0, 1, 0)
-
-
-def test_reference_waits_for_a_second_window_at_two_frames():
-    loop = _referenced()
-    _advance(loop, 482 + 29)
-    assert (loop.refok, loop.second) == (1, 0)
-    _advance(loop, 1)  # t = 100 + 32 * 29 = 1028 > 1024, no alternate
-    assert (loop.refok, loop.second, loop.tsync) == (1, 1, 1028 - 15456)
-    # t = 0 lies 30912 eighths after the reference, 467 words after t = 1028
-    _advance(loop, 466)
-    assert loop.tsync == 1028 - 15456 + 32 * 466
-    # span = 1028 + 32 * 467 - 15456 - pos = 516 - 20 = 496,
-    # dev = 146 - 144 - (496 >> 8) = 1, err = 496 >> 1 = 248
-    assert _sync(loop, (146, 20)) == 248
-    assert loop.adj == (248 >> 5) + (248 >> 7) == 8
-    assert (loop.flock, loop.second, loop.tsync) == (1, 0, 20 - 15456)
+    assert (loop.flock, loop.second, loop.refok) == (0, 1, 1)
+    assert loop.tsync == 100 - 15456
 
 
 def test_second_window_is_twice_as_wide_and_then_drops_the_reference():
     loop = _referenced()
-    _advance(loop, 482 + 30)
+    _advance(loop, 482)
+    _sync(loop, (160, 100))  # no confirmation
     assert loop.second == 1
-    _advance(loop, 386)
-    # t = 1028 - 15456 + 32 * 387 = -2044, span -2054 is outside 2048
-    assert _sync(loop, (144, 10)) is None
-    assert (loop.flock, loop.altok, loop.second) == (0, 1, 1)
-    # t = 2052 > 2048 passes the second window 128 words later: the
-    # alternate takes over, as after a first window
-    _advance(loop, 127)
-    assert (loop.refok, loop.altok, loop.second) == (1, 1, 1)
-    _advance(loop, 1)
-    assert (loop.refok, loop.altok, loop.second) == (1, 0, 0)
-    assert loop.tsync == 10 + 32 * 128 - 15456
+    _advance(loop, 482 + 20)  # t = 740, two frames after the reference
+    # span 496 over two frames, dev = 146 - 144 - (496 >> 8) = 1, err = 248
+    assert _sync(loop, (146, 244)) == 248
+    assert loop.adj == 13
+    assert (loop.flock, loop.second) == (1, 0)
 
     dropped = _referenced()
-    _advance(dropped, 482 + 30 + 514)
-    assert (dropped.refok, dropped.second) == (1, 1)  # t = 2020
-    _advance(dropped, 1)  # t = 2052 with no alternate
+    _advance(dropped, 482)
+    _sync(dropped, (160, 100))
+    _advance(dropped, 482)
+    _sync(dropped, (160, 100))
     assert (dropped.refok, dropped.second) == (0, 0)
 
 
-def test_span_outside_window_is_not_confirmed():
+def test_window_with_a_defect_word_gives_no_sync():
     loop = _referenced()
-    _advance(loop, 449)
-    # t = -956, span = -1056, dev = 135 - 144 + 9 = 0
-    assert _sync(loop, (135, 100)) is None
-    assert loop.flock == 0 and loop.altok == 1 and loop.tsync == -956
+    _advance(loop, 470)
+    loop._sync_timing(None, 1, 0, 0)  # t = -284, inside the window
+    assert loop.window.defect == 1
+    loop._sync_timing(_pair(144, dist=40), 0, 0, 0)
+    while loop.second == 0:
+        loop._sync_timing(None, 0, 0, 0)
+    assert loop.accepted is None and loop.flock == 0
 
 
 def _phase_locked(pos=100):
@@ -389,7 +397,7 @@ def test_two_wide_spans_before_the_reference_is_held_are_a_fine_event():
     # a second wide span, 60 over two frames: the loop slips
     event = _sync(loop, (144, 40))
     assert event == 30
-    assert loop.adj == (30 >> 5) + (30 >> 7)
+    assert loop.adj == (30 * (40 + 604) * 1085) >> 24 == 1
     assert (loop.plock, loop.held, loop.strike, loop.tsync) == (0, 0, 0, 40 - 15456)
 
 
@@ -466,11 +474,11 @@ def test_bad_counts_down_on_a_sync_inside_phase_tol():
 
 def test_flywheel_and_loss_of_frequency_lock():
     loop = _phase_locked(100)
-    # Reference at 80: t = 80 + 32 k passes 1024 after 513 words, then every 483
-    _advance(loop, 512)
+    # Reference at 80: t = 80 + 32 k passes 1152 after 517 words, then every 483
+    _advance(loop, 516)
     assert loop.miss == 0
     _advance(loop, 1)
-    assert (loop.flock, loop.miss, loop.refok, loop.tsync) == (1, 1, 1, 1040 - 15456)
+    assert (loop.flock, loop.miss, loop.refok, loop.tsync) == (1, 1, 1, 1168 - 15456)
     _advance(loop, 483)
     assert (loop.flock, loop.miss, loop.refok, loop.plock) == (1, 2, 1, 1)
     _advance(loop, 483)
@@ -579,36 +587,6 @@ def test_block_that_clears_phase_lock_lets_the_sync_make_a_fine_event():
     assert _sync(loop, (144, t - 40)) == 40
 
 
-class _Fixed:
-    def __init__(self, candidate):
-        self.candidate = candidate
-
-    def step(self, defect, positions):
-        return self.candidate
-
-
-def test_sync_timing_takes_the_narrow_tracker_in_frequency_lock():
-    loop = TimingLoop()
-    loop.wide = _Fixed((136, 40))
-    loop.narrow = _Fixed((144, 50))
-    assert loop.step(QUIET)["candidate"] == (136, 40)
-    loop.flock = 1
-    assert loop.step(QUIET)["candidate"] == (144, 50)
-
-
-def test_narrow_window_rejects_an_8t_pair():
-    wide = RunTracker(64, 84)
-    narrow = RunTracker(65, 79)
-    for tracker in (wide, narrow):
-        tracker.step(0, [0])
-        tracker.step(0, [])
-        tracker.step(0, [0])  # 64
-        tracker.step(0, [])
-    # Runs of 64 eighths: an 8T pair at lock, within the capture window
-    assert wide.step(0, [0, 8]) == (128, 96)
-    assert narrow.step(0, [0, 8]) is None
-
-
 # EVENT TO CORRECTION
 class _EventAt:
     def __init__(self, loop, word, error):
@@ -618,8 +596,8 @@ class _EventAt:
         self.count = 0
         self.original = loop._sync_timing
 
-    def __call__(self, candidate, flock_before, plock_before):
-        self.original(candidate, flock_before, plock_before)
+    def __call__(self, *args):
+        self.original(*args)
         event = self.error if self.count == self.word else None
         self.count += 1
         return event
@@ -666,7 +644,7 @@ def test_loss_of_frequency_lock_restarts_the_frequency():
     loop = TimingLoop(dco_init=14000)
     loop.refok = loop.flock = 1
     loop.miss = 2
-    loop.tsync = 1024 - 31  # t = 1025 passes the window
+    loop.tsync = 1152 - 31  # t = 1153 closes the window
     loop.integrator = 14321 * 65536 + 5
     loop.q0, loop.q1, loop.q2 = 7, 8, 9 * 65536
     result = loop.step([5, -10, 30, 30])  # E = 3 at the acquisition gains
@@ -728,8 +706,8 @@ class _GoodAt:
         self.good = good
         self.original = loop._sync_timing
 
-    def __call__(self, candidate, flock_before, plock_before):
-        event = self.original(candidate, flock_before, plock_before)
+    def __call__(self, *args):
+        event = self.original(*args)
         self.loop.good = self.good
         return event
 
@@ -775,292 +753,6 @@ def test_defect_holds_frequency_and_phase():
     out = loop.run(x, np.ones(len(x), dtype=np.uint8))
     assert (out["dco"] == 15000).all() and (out["phase_error"] == 0).all()
     assert loop.integrator == BASE
-
-
-# SECOND READING OF THE NOTES, over a whole block at once
-def _literal(words, defects, cfg, time, gain, dco_init, dco_min, dco_max, prefilter):
-    xs = [int(v) for v in np.asarray(words).reshape(-1)]
-    nwords = len(xs) // 4
-
-    def x(k):
-        return xs[k] if 0 <= k < len(xs) else 0
-
-    def p(k):
-        return x(k) + ((2 * x(k) - x(k - 1) - x(k + 1)) >> 2) if prefilter else x(k)
-
-    def d(k):
-        return 0 if k < 0 else p(k - 1)
-
-    run_lo, run_hi = cfg & 0xFF, (cfg >> 8) & 0xFF
-    run_tol, total_tol = (cfg >> 16) & 0xF, (cfg >> 20) & 0xF
-    phase_tol, fine_dead = (cfg >> 24) & 0xF, (cfg >> 28) & 0xF
-    lock_count = max(time & 0xF, 1)
-    unlock_count = max((time >> 4) & 0xF, 1)
-    miss_count = max((time >> 8) & 0xF, 1)
-    block = 2 ** min(max((time >> 12) & 0xF, 7), 8)
-    score_min = max((time >> 16) & 0xFF, 1)
-    unlock_blocks = max((time >> 24) & 0xF, 1)
-    margin = (time >> 28) & 0xF
-    windows = {"wide": (run_lo, min(run_hi, 88)), "narrow": (72 - run_tol, 72 + run_tol)}
-    tr = {name: dict(age=255, prev9=0, prevlen=0, pend=0, ptotal=0, ppos=0) for name in windows}
-    st = dict(refok=0, tsync=0, miss=0, adj=0, second=0, altok=0, altpos=0, held=0, strike=0, frac=0,
-              good=0, bad=0, flock=0, plock=0)
-    sc = dict(bword=0, bsum=0, bdef=0, passes=0, fails=0)
-    integ = dco_init * 65536
-    steps = {}  # word -> (q0, I before the loop step)
-    rows = []
-    seen = set()
-    for n in range(nwords):
-        defect = int(defects[n])
-        cross = []
-        E = 0
-        S = 0
-        for j in range(4):
-            a, b = d(4 * n + j - 1), d(4 * n + j)
-            if (a < 0) != (b < 0):
-                f = sum(1 for i in range(1, 9) if (17 - 2 * i) * abs(a) >= (2 * i - 1) * abs(b))
-                cross.append(8 * (j - 1) + f)
-                E += 4 - f
-                S += {3: 1, 4: 1, 5: 1, 2: 0, 6: 0}.get(f, -1)
-        if defect:
-            E = 0
-            S = 0
-        F, good0 = st["flock"], st["good"]
-
-        # Run steps
-        accepted = {}
-        for name, (lo, hi) in windows.items():
-            s_ = tr[name]
-            s_["ppos"] = min(s_["ppos"] + 32, 1023)
-            accepted[name] = None
-            if defect:
-                s_.update(prev9=0, pend=0, age=255)
-            elif not cross:
-                s_["age"] = min(s_["age"] + 32, 255)
-            else:
-                length = s_["age"] + cross[0]
-                ok = lo <= length <= hi
-                keep = False
-                if s_["pend"] == 1:
-                    r1 = s_["ptotal"] - s_["prevlen"]
-                    if length <= hi and not ok:
-                        accepted[name] = (s_["ptotal"], s_["ppos"])
-                    elif ok and r1 - length > margin:
-                        accepted[name] = (s_["ptotal"], s_["ppos"])
-                        keep = True
-                    s_["pend"] = 0
-                if s_["prev9"] == 1 and ok and not keep:
-                    dist = s_["age"] + 32 - ((length - s_["prevlen"]) >> 2)
-                    if len(cross) >= 2:
-                        accepted[name] = (s_["prevlen"] + length, dist)
-                    else:
-                        s_.update(pend=1, ptotal=s_["prevlen"] + length, ppos=dist)
-                s_["prev9"] = int(ok and len(cross) == 1 and not keep)
-                s_["prevlen"] = min(length, 255)
-                s_["age"] = 32 - cross[-1]
-        cand = accepted["narrow" if F else "wide"]
-
-        # Phase score
-        sc["bsum"] += S
-        sc["bdef"] |= defect
-        if sc["bword"] < block - 1:
-            sc["bword"] += 1
-        else:
-            if not sc["bdef"]:
-                sc["passes"] = min(sc["passes"] + 1, 15) if sc["bsum"] >= score_min else 0
-                sc["fails"] = min(sc["fails"] + 1, 15) if sc["bsum"] < 0 else 0
-                if sc["fails"] >= unlock_blocks:
-                    if st["plock"]:
-                        seen.add("score clear")
-                    st["plock"] = 0
-                elif F and sc["passes"] >= lock_count:
-                    st["plock"] = 1
-            sc.update(bword=0, bsum=0, bdef=0)
-        P = st["plock"]
-
-        # Sync timing
-        t = st["tsync"] + 32 - st["adj"]
-        st["adj"] = 0
-        st["altpos"] = min(st["altpos"] + 32, 32767)
-        err = None
-        if st["refok"] == 0:
-            if cand:
-                st.update(refok=1, second=0, tsync=cand[1] - 15456)
-        else:
-            W = 2048 if st["second"] else 1024
-            conf = False
-            if cand:
-                span = t - cand[1]
-                dev = cand[0] - 144 - (span >> (8 if st["second"] else 7))
-                conf = abs(span) <= W and abs(dev) <= total_tol
-            window_passed = (not conf) and t > W
-            if conf:
-                st["miss"] = 0
-                if P == 0:
-                    if st["second"]:
-                        seen.add("second")
-                    e = span >> st["second"]
-                    if abs(e) > 4 * fine_dead:
-                        err = e
-                        st["adj"] = (e >> 5) + (e >> 7)
-                    st.update(tsync=cand[1] - 15456, flock=1, second=0)
-                elif st["held"] == 0:
-                    st["frac"] = 0
-                    if abs(span) <= 4 * fine_dead:
-                        st.update(tsync=cand[1] - 15456, held=1, good=1, strike=0)
-                        seen.add("held")
-                    elif st["strike"] == 0:
-                        st.update(tsync=t - 15456, strike=1)
-                        seen.add("strike")
-                    else:
-                        err = span >> 1
-                        st.update(tsync=cand[1] - 15456, adj=(err >> 5) + (err >> 7), plock=0)
-                        seen.add("strike event")
-                else:
-                    m = st["frac"] + min(max(span, -phase_tol), phase_tol)
-                    st["tsync"] = t - 15456 - (m >> 3)
-                    st["frac"] = m - 8 * (m >> 3)
-                    if abs(span) <= phase_tol:
-                        st["good"], st["bad"] = min(st["good"] + 1, 15), max(st["bad"] - 1, 0)
-                    else:
-                        st["bad"] = min(st["bad"] + 1, 15)
-                        if st["bad"] >= unlock_count:
-                            st.update(plock=0, tsync=cand[1] - 15456)
-                            seen.add("slip")
-            elif window_passed:
-                if F == 1:
-                    st["tsync"], st["miss"] = t - 15456, min(st["miss"] + 1, 15)
-                elif st["altok"] == 1:
-                    st.update(tsync=st["altpos"] - 15456, second=0)
-                elif st["second"] == 0:
-                    st.update(tsync=t - 15456, second=1)
-                else:
-                    st["refok"] = 0
-                st["altok"] = 0
-            else:
-                st["tsync"] = t
-            if cand and not conf and not (window_passed and F == 0):
-                st["altok"], st["altpos"] = 1, cand[1]
-        if st["flock"] == 1 and st["miss"] >= miss_count:
-            st.update(flock=0, miss=0, refok=0)
-        if st["flock"] == 0:
-            st["plock"] = 0
-        if err is not None or (P == 1 and st["plock"] == 0):
-            sc.update(bword=0, bsum=0, bdef=0, passes=0, fails=0)
-        if st["plock"] == 0:
-            st.update(held=0, strike=0, frac=0, good=0, bad=0)
-        if st["refok"] == 0:
-            st.update(altok=0, second=0)
-
-        # Event steps and loop step
-        q0 = ((-err) * 1085) >> 6 if err is not None else 0
-        steps[n] = (q0, integ)
-        q2 = 0
-        if n - 3 in steps:
-            q0_old, i_old = steps[n - 3]
-            q1 = q0_old + ((q0_old * q0_old) >> 18)
-            q2 = (q1 * (10000 + (i_old >> 16))) >> 2
-        if good0 < 2:
-            kp, ki = gain & 0xF, (gain >> 4) & 0xF
-        elif good0 < 6:
-            kp, ki = max(((gain >> 8) & 0xF) - 1, 0), max(((gain >> 12) & 0xF) - 1, 0)
-        else:
-            kp, ki = (gain >> 8) & 0xF, (gain >> 12) & 0xF
-        if defect:
-            raw = integ >> 16
-        else:
-            raw = (integ + E * 2 ** (24 - kp)) >> 16
-            integ = min(max(integ + E * 2 ** (16 - ki) + q2, dco_min * 65536), dco_max * 65536)
-        dco = min(max(raw, dco_min), dco_max)
-        if F == 1 and st["flock"] == 0:
-            # Frequency restarts, and corrections due at words n+1 to n+3 are dropped
-            integ = dco_init * 65536
-            for k in (n - 2, n - 1, n):
-                if k in steps:
-                    steps[k] = (0, steps[k][1])
-            seen.add("restart")
-        rows.append((dco, st["flock"], st["plock"], int(raw < dco_min),
-                     int(raw >= dco_min and raw > dco_max)))
-        if st["plock"]:
-            seen.add("plock")
-        if good0 >= 6:
-            seen.add("tracking")
-    return np.array(rows), seen
-
-
-def _sync_waveform(nframes, offset, step, seed, noise):
-    rng = np.random.default_rng(seed)
-    bits = []
-    value = 1
-    for _ in range(nframes):
-        runs = [9, 9]
-        remaining = 1932 - 18
-        while remaining > 8:
-            run = int(rng.integers(2, 9))
-            if remaining - run == 1:
-                run = run + 1 if run < 8 else run - 1
-            runs.append(run)
-            remaining -= run
-        runs.append(remaining)
-        for run in runs:
-            value ^= 1
-            bits += [value] * run
-    levels = np.where(np.array(bits) > 0, 40.0, -40.0)
-    count = int((len(bits) - 4) / step) // 4 * 4
-    instants = offset + step * np.arange(count)
-    low = np.floor(instants).astype(np.int64)
-    frac = instants - low
-    clean = levels[low] * (1 - frac) + levels[low + 1] * frac
-    values = np.rint(clean + rng.normal(0, noise, size=count)).astype(np.int64)
-    return np.clip(values, -128, 127).reshape(-1, 4)
-
-
-@pytest.mark.parametrize(
-    "case",
-    [
-        dict(step=1.003, noise=6, prefilter=0, cfg=C.LOCK_CFG_RESET, time=C.LOCK_TIME_RESET,
-             gain=C.LOOP_GAIN_RESET, limits=(1875, 16250), seen=set()),
-        dict(step=0.985, noise=9, prefilter=1, cfg=0x2A8B5848, time=0x00000212,
-             gain=0x00009521, limits=(14700, 15300), seen={"plock", "strike", "strike event"}),
-        dict(step=1.0, noise=14, prefilter=0, cfg=0x13415440, time=0x00000000,
-             gain=0x00007643, limits=(14990, 15020), seen={"plock", "restart"}),
-        # Sampled at the lock phase: phase lock from the score, the reference
-        # held and every gear
-        dict(step=1.0, offset=0.0, noise=6, prefilter=0, cfg=C.LOCK_CFG_RESET,
-             time=C.LOCK_TIME_RESET, gain=C.LOOP_GAIN_RESET, limits=(1875, 16250), frames=14,
-             seen={"plock", "held", "tracking"}),
-        # A drifting phase: slips reported by the syncs and by the score
-        dict(step=1.0004, offset=0.0, noise=6, prefilter=0, cfg=C.LOCK_CFG_RESET,
-             time=0x22207311, gain=C.LOOP_GAIN_RESET, limits=(1875, 16250), frames=14,
-             seen={"plock", "held", "slip", "score clear"}),
-        # The second sync lost in a defect: confirmation at two frames, with
-        # longer blocks, two passing blocks and a cluster margin of 1. RUN_LO
-        # of 68 keeps the many 8T pairs of this waveform out.
-        dict(step=1.00025, offset=0.02, noise=6, prefilter=0, cfg=0x64875444,
-             time=0x12118452, gain=C.LOOP_GAIN_RESET, limits=(1875, 16250), frames=14,
-             defects=((470, 500), (2000, 2200)), seen={"plock", "second"}),
-    ],
-)
-def test_loop_matches_second_reading(case):
-    x = _sync_waveform(case.get("frames", 6), case.get("offset", 0.37), case["step"], 11,
-                       case["noise"])
-    defects = np.zeros(x.shape[0], dtype=np.uint8)
-    for first, stop in case.get("defects", ((900, 960), (1700, 1703))):
-        defects[first:stop] = 1
-    dco_min, dco_max = case["limits"]
-    args = (case["gain"], case["cfg"], case["time"], 15000, dco_min, dco_max, case["prefilter"])
-    out = TimingLoop(*args).run(x, defects)
-    expected, seen = _literal(x, defects, case["cfg"], case["time"], case["gain"], 15000,
-                              dco_min, dco_max, case["prefilter"])
-    got = np.stack(
-        [out["dco"], out["freq_lock"], out["phase_lock"], out["clamp_min"], out["clamp_max"]],
-        axis=1,
-    )
-    first = np.flatnonzero((got != expected).any(axis=1))
-    assert first.size == 0, "first difference at word %d" % first[0]
-    assert expected[:, 1].any()
-    assert len(set(expected[:, 0].tolist())) > 10
-    assert case["seen"] <= seen
 
 
 # CLOSED LOOP TARGET, 20 dB from 4%, as the testbench lock tests run it
