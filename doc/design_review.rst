@@ -231,3 +231,50 @@ of them pass.
      - Steps of the slip tests stay at or below 1.597 Gbit/s (+1% and -1%
        at 1.55 Gbit/s).
      - ``test-va_slip``
+   * - R27
+     - The sync detector on the window maximum of the pair totals: with
+       runs 8T, 9T, 9T the 8T-9T pair shares a run with the sync and wins
+       when the 9T after it reads short. The last data run of a frame is
+       8T in about 60% of frames, so about 1.4% of syncs at -4% are taken
+       one run early before frequency lock.
+     - medium
+     - No change of the rule. A bias of 2 or 4 eighths towards the later
+       of two neighbours fixed the one late run of this kind in the model
+       lock study (seed 306) but made seeds 408 and 409 late, where an 8T
+       run after the sync reads long under the acquisition gains. After
+       frequency lock the narrow run window keeps the 8T-9T pair out.
+     - ``test-model-targets``, the lock tests
+   * - R28
+     - A search window that holds two syncs (its start within 190 samples
+       before a sync at +4%) gives no sync, and one further loss in the
+       same acquisition takes the lock past 8,000 bits.
+     - medium
+     - Not fixed. Taking the later of two wide pairs one frame apart as a
+       first spacing was proposed and is not built. No late run of the
+       model lock study came from this case.
+     - the lock tests, random start points of the testbench
+   * - R29
+     - A defect word discarded the whole 512-word search window, so the
+       first clean window could start 2,048 samples after the defect, and
+       the notes still said that a short defect costs no sync.
+     - medium
+     - A defect word restarts the search window. A tracking window with a
+       defect word still gives no sync, because a data pair must not
+       stand in for a sync that the defect hid. The notes say so.
+     - model test of the search restart, ``ap_defect_restarts_search``,
+       ``test-blank``, ``test-va_blank``
+   * - R30
+     - A search window that ends between the ends of the two 9T runs holds
+       only the 8T-9T pair, and at -4% takes it as the reference (about
+       0.26% of search windows).
+     - low
+     - Not fixed. The shifted reference costs one more fine event, as a
+       9T shift does.
+     - the lock tests
+   * - R31
+     - An 8T-8T data pair in the window fails SYNC_MARGIN = 8 against the
+       sync in about 4% to 8% of cases at +4%, which loses the window.
+     - low
+     - No change. The figure is stated in the detector budget of the
+       timing notes.
+     - the lock tests

@@ -39,11 +39,10 @@ module ag_tr (
   localparam integer SCORE_W = 4;
   localparam integer RUN_W = 8;
   localparam integer TOL_W = 4;
-  localparam integer TOTAL_W = 10;
-  localparam integer DIST_W = 10;
+  localparam integer TOTAL_W = AG_TR_TOTAL_W;
+  localparam integer PDIST_W = AG_TR_PAIR_DIST_W;
   localparam integer SPAN_W = 12;
   localparam [RUN_W-1:0] RUN_LIMIT = 8'd88;  // 11T, longer runs never qualify
-  localparam [RUN_W-1:0] RUN_SYNC = 8'd72;  // 9T
 
   // LOCK_CFG AND LOCK_TIME FIELDS
   localparam integer CFG_RUN_LO = 0;
@@ -58,7 +57,7 @@ module ag_tr (
   localparam integer TIME_SCORE_LOG2 = 12;
   localparam integer TIME_SCORE_MIN = 16;
   localparam integer TIME_UNLOCK_BLOCKS = 24;
-  localparam integer TIME_CLUSTER_MARGIN = 28;
+  localparam integer TIME_SYNC_MARGIN = 28;
   localparam integer SCORE_MIN_W = 8;
 
   input wire clk;
@@ -93,15 +92,9 @@ module ag_tr (
 
   // SETTINGS
   wire [RUN_W-1:0] tr_cfg_run_hi;
-  wire [TOL_W-1:0] tr_cfg_run_tol;
-  wire [RUN_W-1:0] tr_narrow_lo;
-  wire [RUN_W-1:0] tr_narrow_hi;
 
   assign tr_cfg_run_hi = (regs_lock_cfg[CFG_RUN_HI+:RUN_W] > RUN_LIMIT) ? RUN_LIMIT
       : regs_lock_cfg[CFG_RUN_HI+:RUN_W];
-  assign tr_cfg_run_tol = regs_lock_cfg[CFG_RUN_TOL+:TOL_W];
-  assign tr_narrow_lo = RUN_SYNC - {4'd0, tr_cfg_run_tol};
-  assign tr_narrow_hi = RUN_SYNC + {4'd0, tr_cfg_run_tol};
 
   // PREFILTER
   wire               tr_valid_s1;
@@ -157,44 +150,33 @@ module ag_tr (
       .tr_marker_s3  (tr_marker_s3)
   );
 
-  // RUN TRACKERS, ACQUISITION AND LOCKED WINDOWS
-  wire               tr_wide_cand_s3;
-  wire [TOTAL_W-1:0] tr_wide_total_s3;
-  wire [ DIST_W-1:0] tr_wide_pos_s3;
-  wire               tr_narrow_cand_s3;
-  wire [TOTAL_W-1:0] tr_narrow_total_s3;
-  wire [ DIST_W-1:0] tr_narrow_pos_s3;
+  // PAIRS OF RUNS
+  wire               tr_pair_s3;
+  wire [TOTAL_W-1:0] tr_pair_total_s3;
+  wire [PDIST_W-1:0] tr_pair_dist_s3;
+  wire               tr_pair_eligible_s3;
+  wire               tr_pair_wide_s3;
+  wire               tr_pair_narrow_s3;
+  wire               tr_pair_neighbour_s3;
 
-  ag_tr_runs u_runs_wide (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs_enable      (regs_enable),
-      .tr_run_lo        (regs_lock_cfg[CFG_RUN_LO+:RUN_W]),
-      .tr_run_hi        (tr_cfg_run_hi),
-      .tr_cluster_margin(regs_lock_time[TIME_CLUSTER_MARGIN+:TOL_W]),
-      .tr_valid_s2      (tr_valid_s2),
-      .tr_cross_s2      (tr_cross_s2),
-      .tr_frac_s2       (tr_frac_s2),
-      .tr_defect_s2     (tr_defect_s2),
-      .tr_cand_s3       (tr_wide_cand_s3),
-      .tr_cand_total_s3 (tr_wide_total_s3),
-      .tr_cand_pos_s3   (tr_wide_pos_s3)
-  );
-
-  ag_tr_runs u_runs_narrow (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs_enable      (regs_enable),
-      .tr_run_lo        (tr_narrow_lo),
-      .tr_run_hi        (tr_narrow_hi),
-      .tr_cluster_margin(regs_lock_time[TIME_CLUSTER_MARGIN+:TOL_W]),
-      .tr_valid_s2      (tr_valid_s2),
-      .tr_cross_s2      (tr_cross_s2),
-      .tr_frac_s2       (tr_frac_s2),
-      .tr_defect_s2     (tr_defect_s2),
-      .tr_cand_s3       (tr_narrow_cand_s3),
-      .tr_cand_total_s3 (tr_narrow_total_s3),
-      .tr_cand_pos_s3   (tr_narrow_pos_s3)
+  ag_tr_runs u_runs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_enable         (regs_enable),
+      .tr_run_lo           (regs_lock_cfg[CFG_RUN_LO+:RUN_W]),
+      .tr_run_hi           (tr_cfg_run_hi),
+      .tr_run_tol          (regs_lock_cfg[CFG_RUN_TOL+:TOL_W]),
+      .tr_valid_s2         (tr_valid_s2),
+      .tr_cross_s2         (tr_cross_s2),
+      .tr_frac_s2          (tr_frac_s2),
+      .tr_defect_s2        (tr_defect_s2),
+      .tr_pair_s3          (tr_pair_s3),
+      .tr_pair_total_s3    (tr_pair_total_s3),
+      .tr_pair_dist_s3     (tr_pair_dist_s3),
+      .tr_pair_eligible_s3 (tr_pair_eligible_s3),
+      .tr_pair_wide_s3     (tr_pair_wide_s3),
+      .tr_pair_narrow_s3   (tr_pair_narrow_s3),
+      .tr_pair_neighbour_s3(tr_pair_neighbour_s3)
   );
 
   // PHASE SCORE BLOCKS
@@ -226,32 +208,35 @@ module ag_tr (
   wire              tr_freq_lost_s4;
 
   ag_tr_sync u_sync (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .regs_enable        (regs_enable),
-      .tr_cfg_total_tol   (regs_lock_cfg[CFG_TOTAL_TOL+:TOL_W]),
-      .tr_cfg_phase_tol   (regs_lock_cfg[CFG_PHASE_TOL+:TOL_W]),
-      .tr_cfg_fine_dead   (regs_lock_cfg[CFG_FINE_DEAD+:TOL_W]),
-      .tr_cfg_unlock_count(regs_lock_time[TIME_UNLOCK_COUNT+:TOL_W]),
-      .tr_cfg_miss_count  (regs_lock_time[TIME_MISS_COUNT+:TOL_W]),
-      .tr_valid_s3        (tr_valid_s3),
-      .tr_wide_cand_s3    (tr_wide_cand_s3),
-      .tr_wide_total_s3   (tr_wide_total_s3),
-      .tr_wide_pos_s3     (tr_wide_pos_s3),
-      .tr_narrow_cand_s3  (tr_narrow_cand_s3),
-      .tr_narrow_total_s3 (tr_narrow_total_s3),
-      .tr_narrow_pos_s3   (tr_narrow_pos_s3),
-      .tr_block_pass      (tr_block_pass),
-      .tr_block_fail      (tr_block_fail),
-      .tr_score_restart   (tr_score_restart),
-      .tr_event_s4        (tr_event_s4),
-      .tr_event_err_s4    (tr_event_err_s4),
-      .tr_freq_lost_s4    (tr_freq_lost_s4),
-      .tr_freq_lock       (tr_freq_lock),
-      .tr_phase_lock      (tr_phase_lock),
-      .tr_phase_acquired  (tr_phase_acquired),
-      .tr_phase_settled   (tr_phase_settled),
-      .tr_sync_miss       (tr_sync_miss)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_enable         (regs_enable),
+      .tr_cfg_total_tol    (regs_lock_cfg[CFG_TOTAL_TOL+:TOL_W]),
+      .tr_cfg_phase_tol    (regs_lock_cfg[CFG_PHASE_TOL+:TOL_W]),
+      .tr_cfg_fine_dead    (regs_lock_cfg[CFG_FINE_DEAD+:TOL_W]),
+      .tr_cfg_unlock_count (regs_lock_time[TIME_UNLOCK_COUNT+:TOL_W]),
+      .tr_cfg_miss_count   (regs_lock_time[TIME_MISS_COUNT+:TOL_W]),
+      .tr_cfg_sync_margin  (regs_lock_time[TIME_SYNC_MARGIN+:TOL_W]),
+      .tr_valid_s3         (tr_valid_s3),
+      .tr_defect_s3        (tr_defect_s3),
+      .tr_pair_s3          (tr_pair_s3),
+      .tr_pair_total_s3    (tr_pair_total_s3),
+      .tr_pair_dist_s3     (tr_pair_dist_s3),
+      .tr_pair_eligible_s3 (tr_pair_eligible_s3),
+      .tr_pair_wide_s3     (tr_pair_wide_s3),
+      .tr_pair_narrow_s3   (tr_pair_narrow_s3),
+      .tr_pair_neighbour_s3(tr_pair_neighbour_s3),
+      .tr_block_pass       (tr_block_pass),
+      .tr_block_fail       (tr_block_fail),
+      .tr_score_restart    (tr_score_restart),
+      .tr_event_s4         (tr_event_s4),
+      .tr_event_err_s4     (tr_event_err_s4),
+      .tr_freq_lost_s4     (tr_freq_lost_s4),
+      .tr_freq_lock        (tr_freq_lock),
+      .tr_phase_lock       (tr_phase_lock),
+      .tr_phase_acquired   (tr_phase_acquired),
+      .tr_phase_settled    (tr_phase_settled),
+      .tr_sync_miss        (tr_sync_miss)
   );
 
   // LOOP FILTER, DCO WORD OR NCO STEP

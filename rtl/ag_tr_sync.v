@@ -1,4 +1,4 @@
-// Sync spacing, fine frequency events and the lock detector.
+// Sync windows on the largest pair total, sync spacing, fine events and the lock detector.
 module ag_tr_sync (
     clk,
     rst_n,
@@ -8,13 +8,16 @@ module ag_tr_sync (
     tr_cfg_fine_dead,
     tr_cfg_unlock_count,
     tr_cfg_miss_count,
+    tr_cfg_sync_margin,
     tr_valid_s3,
-    tr_wide_cand_s3,
-    tr_wide_total_s3,
-    tr_wide_pos_s3,
-    tr_narrow_cand_s3,
-    tr_narrow_total_s3,
-    tr_narrow_pos_s3,
+    tr_defect_s3,
+    tr_pair_s3,
+    tr_pair_total_s3,
+    tr_pair_dist_s3,
+    tr_pair_eligible_s3,
+    tr_pair_wide_s3,
+    tr_pair_narrow_s3,
+    tr_pair_neighbour_s3,
     tr_block_pass,
     tr_block_fail,
     tr_score_restart,
@@ -28,23 +31,34 @@ module ag_tr_sync (
     tr_sync_miss
 );
 
-  localparam integer TOTAL_W = 10;
-  localparam integer DIST_W = 10;
+  `include "ag_defs.vh"
+
+  localparam integer TOTAL_W = AG_TR_TOTAL_W;
+  localparam integer PDIST_W = AG_TR_PAIR_DIST_W;
   localparam integer TIME_W = 16;  // signed sync timer, eighths
   localparam integer SPAN_W = 12;  // fine event error, -1024 to 1024
   localparam integer DEV_W = 12;
-  localparam integer ADJ_W = 8;
   localparam integer COUNT_W = 4;
-  localparam integer ALT_W = 15;  // distance of the alternate reference, saturates
+  localparam integer DIST_W = 15;  // winner to the next word, saturates
+  localparam integer WORDS_W = 10;
   localparam integer FRAC_W = 3;  // eighths of an eighth
   localparam integer MOVE_W = 6;  // signed, frac plus the clipped span, -15 to 22
-  localparam [ALT_W-1:0] ALT_MAX = 15'd32767;
-  localparam [ALT_W-1:0] ALT_STEP = 15'd32;
+  localparam integer LAGGED_W = 27;  // (distance + 604) * 1085
+  localparam integer PROD_W = SPAN_W + LAGGED_W;
+  localparam integer ADJ_W = PROD_W - 24;
+  localparam integer WAIT_W = 2;
+  localparam [DIST_W-1:0] DIST_MAX = 15'd32767;
+  localparam [DIST_W-1:0] DIST_STEP = 15'd32;
+  localparam [WORDS_W-1:0] SEARCH_WORDS = AG_TR_SEARCH_WORDS;
   localparam signed [TIME_W-1:0] WORD_EIGHTHS = 16'sd32;
   localparam signed [TIME_W-1:0] FRAME_LESS_WORD = 16'sd15424;  // 15456 - 32
   localparam signed [TIME_W-1:0] WINDOW = 16'sd1024;
-  localparam signed [TIME_W-1:0] WINDOW_TWO = 16'sd2048;  // confirmation at two frames
+  localparam signed [TIME_W-1:0] WINDOW_TWO = 16'sd2048;  // sync sought at two frames
+  localparam signed [TIME_W-1:0] WINDOW_LAG = 16'sd128;  // a pair ends this far after its point
   localparam signed [DEV_W-1:0] SYNC_TOTAL = 12'sd144;  // 18T in eighths
+  localparam [LAGGED_W-1:0] CORRECTION_LAG = 27'd604;  // fine event to the sampling, eighths
+  localparam [LAGGED_W-1:0] EVENT_SCALE = 27'd1085;  // 2^24 / 15456, rounded
+  localparam [WAIT_W-1:0] ADJ_WAIT = 2'd3;
   localparam [COUNT_W-1:0] COUNT_MAX = 4'd15;
   localparam [COUNT_W-1:0] ACQUIRED_COUNT = 4'd2;  // good syncs that end the acquisition gains
   localparam [COUNT_W-1:0] SETTLED_COUNT = 4'd6;  // good syncs before the final tracking gains
@@ -57,13 +71,16 @@ module ag_tr_sync (
   input wire [COUNT_W-1:0] tr_cfg_fine_dead;
   input wire [COUNT_W-1:0] tr_cfg_unlock_count;
   input wire [COUNT_W-1:0] tr_cfg_miss_count;
+  input wire [COUNT_W-1:0] tr_cfg_sync_margin;
   input wire tr_valid_s3;
-  input wire tr_wide_cand_s3;
-  input wire [TOTAL_W-1:0] tr_wide_total_s3;
-  input wire [DIST_W-1:0] tr_wide_pos_s3;
-  input wire tr_narrow_cand_s3;
-  input wire [TOTAL_W-1:0] tr_narrow_total_s3;
-  input wire [DIST_W-1:0] tr_narrow_pos_s3;
+  input wire tr_defect_s3;
+  input wire tr_pair_s3;
+  input wire [TOTAL_W-1:0] tr_pair_total_s3;
+  input wire [PDIST_W-1:0] tr_pair_dist_s3;
+  input wire tr_pair_eligible_s3;
+  input wire tr_pair_wide_s3;
+  input wire tr_pair_narrow_s3;
+  input wire tr_pair_neighbour_s3;
   input wire tr_block_pass;
   input wire tr_block_fail;
   output wire tr_score_restart;
@@ -77,30 +94,40 @@ module ag_tr_sync (
   output reg tr_sync_miss;
 
   // SETTINGS
-  wire [COUNT_W-1:0] tr_total_tol;
-  wire [COUNT_W-1:0] tr_phase_tol;
   wire [        5:0] tr_fine_dead;
   wire [COUNT_W-1:0] tr_unlock_count;
   wire [COUNT_W-1:0] tr_miss_count;
 
-  assign tr_total_tol = tr_cfg_total_tol;
-  assign tr_phase_tol = tr_cfg_phase_tol;
   assign tr_fine_dead = {tr_cfg_fine_dead, 2'b00};
   assign tr_unlock_count = (tr_cfg_unlock_count == 4'd0) ? 4'd1 : tr_cfg_unlock_count;
   assign tr_miss_count = (tr_cfg_miss_count == 4'd0) ? 4'd1 : tr_cfg_miss_count;
 
-  // STATE
-  reg                      tr_refok_q;
-  reg signed [ TIME_W-1:0] tr_time_q;  // tsync + 32 - adj of the next word
-  reg        [COUNT_W-1:0] tr_miss_q;
-  reg        [COUNT_W-1:0] tr_good_q;
-  reg        [COUNT_W-1:0] tr_bad_q;
-  reg                      tr_alt_ok_q;
-  reg        [  ALT_W-1:0] tr_alt_pos_q;
-  reg                      tr_second_q;
-  reg                      tr_held_q;
-  reg                      tr_strike_q;  // one wide span seen before the reference is held
-  reg        [ FRAC_W-1:0] tr_frac_q;
+  // LOCK STATE
+  reg                       tr_refok_q;
+  reg        [ WORDS_W-1:0] tr_swords_q;  // words of the search window
+  reg signed [  TIME_W-1:0] tr_time_q;  // t of the next word
+  reg        [ COUNT_W-1:0] tr_miss_q;
+  reg        [ COUNT_W-1:0] tr_good_q;
+  reg        [ COUNT_W-1:0] tr_bad_q;
+  reg                       tr_second_q;
+  reg                       tr_held_q;
+  reg                       tr_strike_q;  // one wide span seen before the reference is held
+  reg        [  FRAC_W-1:0] tr_frac_q;
+
+  // WINDOW STATE
+  reg        [ TOTAL_W-1:0] tr_best_q;
+  reg        [  DIST_W-1:0] tr_bdist_q;
+  reg                       tr_bwide_q;
+  reg                       tr_bnarrow_q;
+  reg                       tr_blast_q;  // the best pair is the last pair formed
+  reg        [ TOTAL_W-1:0] tr_runner_q;
+  reg                       tr_wdef_q;
+
+  // REFERENCE CORRECTION
+  reg signed [  SPAN_W-1:0] tr_adj_err_q;
+  reg        [LAGGED_W-1:0] tr_adj_lag_q;
+  reg signed [   ADJ_W-1:0] tr_adj_q;
+  reg        [  WAIT_W-1:0] tr_adj_wait_q;
 
   // Gears from the good syncs before the word, which are zero without phase lock
   assign tr_phase_acquired = tr_good_q >= ACQUIRED_COUNT;
@@ -111,37 +138,42 @@ module ag_tr_sync (
 
   assign tr_plock_block = !tr_block_fail && ((tr_block_pass && tr_freq_lock) || tr_phase_lock);
 
-  // CANDIDATE OF THE TRACKER IN USE
-  wire                      tr_cand;
-  wire        [TOTAL_W-1:0] tr_total;
-  wire signed [ TIME_W-1:0] tr_pos;
+  // WINDOW DECISION
+  wire        [DIST_W-1:0] tr_dist_aged;
+  wire signed [TIME_W-1:0] tr_width;
+  wire signed [TIME_W-1:0] tr_pos;
+  wire                     tr_search_close;
+  wire                     tr_track_close;
+  wire                     tr_lead_ok;
+  wire                     tr_winner;
 
-  assign tr_cand = tr_freq_lock ? tr_narrow_cand_s3 : tr_wide_cand_s3;
-  assign tr_total = tr_freq_lock ? tr_narrow_total_s3 : tr_wide_total_s3;
-  assign tr_pos = $signed(
-      {{(TIME_W - DIST_W) {1'b0}}, tr_freq_lock ? tr_narrow_pos_s3 : tr_wide_pos_s3}
-  );
+  assign tr_dist_aged = (tr_bdist_q > DIST_MAX - DIST_STEP) ? DIST_MAX : tr_bdist_q + DIST_STEP;
+  assign tr_width = tr_second_q ? WINDOW_TWO : WINDOW;
+  assign tr_pos = $signed({1'b0, tr_dist_aged});
+  assign tr_search_close = !tr_refok_q && (tr_swords_q == SEARCH_WORDS);
+  assign tr_track_close = tr_refok_q && (tr_time_q > tr_width + WINDOW_LAG);
+  assign tr_lead_ok = (tr_best_q - tr_runner_q) >= {{(TOTAL_W - COUNT_W) {1'b0}}, tr_cfg_sync_margin};
+  assign tr_winner = !tr_wdef_q && tr_lead_ok && (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
 
   // SPACING AND LENGTH CHECK, over one frame or two
-  wire signed [TIME_W-1:0] tr_window;
+  // A winner of a tracking window lies within 2048 of t, so the span fits.
   wire signed [TIME_W-1:0] tr_span;
   wire signed [ DEV_W-1:0] tr_span_rate;
   wire signed [ DEV_W-1:0] tr_dev;
   wire        [TIME_W-1:0] tr_span_mag;
   wire        [ DEV_W-1:0] tr_dev_mag;
   wire                     tr_confirm;
-  wire                     tr_expire;
+  wire                     tr_track_miss;
 
-  assign tr_window = tr_second_q ? WINDOW_TWO : WINDOW;
   assign tr_span = tr_time_q - tr_pos;
   assign tr_span_rate = tr_second_q ? {{4{tr_span[TIME_W-1]}}, tr_span[TIME_W-1:8]}
       : {{3{tr_span[TIME_W-1]}}, tr_span[TIME_W-1:7]};
-  assign tr_dev = $signed({2'b00, tr_total}) - SYNC_TOTAL - tr_span_rate;
+  assign tr_dev = $signed({2'b00, tr_best_q}) - SYNC_TOTAL - tr_span_rate;
   assign tr_span_mag = tr_span[TIME_W-1] ? -tr_span : tr_span;
   assign tr_dev_mag = tr_dev[DEV_W-1] ? -tr_dev : tr_dev;
-  assign tr_confirm = tr_refok_q && tr_cand && (tr_span_mag <= tr_window) &&
-      (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_total_tol});
-  assign tr_expire = tr_refok_q && !tr_confirm && (tr_time_q > tr_window);
+  assign tr_confirm = tr_track_close && tr_winner &&
+      (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
+  assign tr_track_miss = tr_track_close && !tr_confirm;
 
   // FINE EVENT
   wire signed [TIME_W-1:0] tr_err;
@@ -151,7 +183,6 @@ module ag_tr_sync (
   wire                     tr_span_wide;
   wire                     tr_strike_event;
   wire                     tr_event;
-  wire signed [ ADJ_W-1:0] tr_adj;
 
   assign tr_halve = tr_second_q || (tr_plock_block && tr_strike_q);
   assign tr_err = tr_halve ? (tr_span >>> 1) : tr_span;
@@ -161,8 +192,6 @@ module ag_tr_sync (
   assign tr_strike_event = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
       tr_span_wide;
   assign tr_event = (tr_confirm && !tr_plock_block && tr_event_span) || tr_strike_event;
-  assign tr_adj = tr_event ? tr_err[ADJ_W+4:5] + {{2{tr_err[TIME_W-1]}}, tr_err[ADJ_W+4:7]}
-      : {ADJ_W{1'b0}};
 
   // REFERENCE MOVE IN PHASE LOCK, an eighth of the clipped span
   wire signed [TIME_W-1:0] tr_tol_wide;
@@ -172,13 +201,13 @@ module ag_tr_sync (
   wire signed [TIME_W-1:0] tr_time_held;
   wire                     tr_in_tol;
 
-  assign tr_tol_wide = $signed({{(TIME_W - COUNT_W) {1'b0}}, tr_phase_tol});
+  assign tr_tol_wide = $signed({{(TIME_W - COUNT_W) {1'b0}}, tr_cfg_phase_tol});
   assign tr_span_clip = (tr_span > tr_tol_wide) ? tr_tol_wide[MOVE_W-1:0]
       : (tr_span < -tr_tol_wide) ? -tr_tol_wide[MOVE_W-1:0] : tr_span[MOVE_W-1:0];
   assign tr_move = $signed({3'b000, tr_frac_q}) + tr_span_clip;
   assign tr_move_step = {{(TIME_W - MOVE_W + 3) {tr_move[MOVE_W-1]}}, tr_move[MOVE_W-1:3]};
   assign tr_time_held = tr_time_q - FRAME_LESS_WORD - tr_move_step;
-  assign tr_in_tol = tr_span_mag <= {{(TIME_W - COUNT_W) {1'b0}}, tr_phase_tol};
+  assign tr_in_tol = tr_span_mag <= {{(TIME_W - COUNT_W) {1'b0}}, tr_cfg_phase_tol};
 
   // GOOD AND BAD SYNCS IN PHASE LOCK
   wire               tr_phase_sync;
@@ -193,17 +222,9 @@ module ag_tr_sync (
   assign tr_bad_dec = (tr_bad_q == {COUNT_W{1'b0}}) ? {COUNT_W{1'b0}} : tr_bad_q - 4'd1;
   assign tr_slip = tr_phase_sync && !tr_in_tol && (tr_bad_inc >= tr_unlock_count);
 
-  // ALTERNATE REFERENCE, the latest candidate that was not confirmed
-  wire [ALT_W-1:0] tr_alt_pos_inc;
-  wire tr_alt_take;
-  wire signed [TIME_W-1:0] tr_time_alt;
-
-  assign tr_alt_pos_inc = (tr_alt_pos_q > ALT_MAX - ALT_STEP) ? ALT_MAX : tr_alt_pos_q + ALT_STEP;
-  assign tr_alt_take = tr_refok_q && tr_cand && !tr_confirm && !(tr_expire && !tr_freq_lock);
-  assign tr_time_alt = $signed({1'b0, tr_alt_pos_inc}) - FRAME_LESS_WORD;
-
-  // NEXT STATE
+  // NEXT LOCK STATE
   wire signed [ TIME_W-1:0] tr_time_ref;
+  wire signed [ TIME_W-1:0] tr_time_on;
   reg signed  [ TIME_W-1:0] tr_time_next;
   reg                       tr_refok_next;
   reg         [COUNT_W-1:0] tr_miss_next;
@@ -211,13 +232,13 @@ module ag_tr_sync (
   reg         [COUNT_W-1:0] tr_bad_next;
   reg                       tr_flock_next;
   reg                       tr_plock_next;
-  reg                       tr_alt_ok_next;
   reg                       tr_second_next;
   reg                       tr_held_next;
   reg                       tr_strike_next;
   reg         [ FRAC_W-1:0] tr_frac_next;
 
   assign tr_time_ref = tr_pos - FRAME_LESS_WORD;
+  assign tr_time_on  = tr_time_q - FRAME_LESS_WORD;
 
   always @(*) begin
     tr_time_next = tr_time_q;
@@ -227,14 +248,13 @@ module ag_tr_sync (
     tr_bad_next = tr_bad_q;
     tr_flock_next = tr_freq_lock;
     tr_plock_next = tr_plock_block;
-    tr_alt_ok_next = tr_alt_ok_q;
     tr_second_next = tr_second_q;
     tr_held_next = tr_held_q;
     tr_strike_next = tr_strike_q;
     tr_frac_next = tr_frac_q;
 
     if (!tr_refok_q) begin
-      if (tr_cand) begin
+      if (tr_search_close && tr_winner) begin
         tr_refok_next  = 1'b1;
         tr_second_next = 1'b0;
         tr_time_next   = tr_time_ref;
@@ -242,7 +262,7 @@ module ag_tr_sync (
     end else if (tr_confirm) begin
       tr_miss_next = {COUNT_W{1'b0}};
       if (!tr_plock_block) begin
-        tr_time_next   = tr_time_ref - {{(TIME_W - ADJ_W) {tr_adj[ADJ_W-1]}}, tr_adj};
+        tr_time_next   = tr_time_ref;
         tr_flock_next  = 1'b1;
         tr_second_next = 1'b0;
       end else if (!tr_held_q) begin
@@ -254,14 +274,14 @@ module ag_tr_sync (
           tr_good_next   = 4'd1;
           tr_strike_next = 1'b0;
         end else if (!tr_strike_q) begin
-          // One wide span can be a sync shifted by a 9T run, so the
-          // reference runs on.
-          tr_time_next   = tr_time_q - FRAME_LESS_WORD;
+          // One wide span can be a sync shifted by a run, so the reference
+          // runs on.
+          tr_time_next   = tr_time_on;
           tr_strike_next = 1'b1;
         end else begin
           // A second one means that the score passed on a slipping loop,
           // and the two-frame span is a frequency error.
-          tr_time_next  = tr_time_ref - {{(TIME_W - ADJ_W) {tr_adj[ADJ_W-1]}}, tr_adj};
+          tr_time_next  = tr_time_ref;
           tr_plock_next = 1'b0;
         end
       end else begin
@@ -281,16 +301,12 @@ module ag_tr_sync (
           tr_time_next  = tr_time_ref;
         end
       end
-    end else if (tr_expire) begin
-      tr_alt_ok_next = 1'b0;
+    end else if (tr_track_close) begin
       if (tr_freq_lock) begin
-        tr_time_next = tr_time_q - FRAME_LESS_WORD;
+        tr_time_next = tr_time_on;
         tr_miss_next = (tr_miss_q == COUNT_MAX) ? COUNT_MAX : tr_miss_q + 4'd1;
-      end else if (tr_alt_ok_q) begin
-        tr_time_next   = tr_time_alt;
-        tr_second_next = 1'b0;
       end else if (!tr_second_q) begin
-        tr_time_next   = tr_time_q - FRAME_LESS_WORD;
+        tr_time_next   = tr_time_on;
         tr_second_next = 1'b1;
       end else begin
         tr_refok_next = 1'b0;
@@ -313,26 +329,112 @@ module ag_tr_sync (
       tr_good_next = {COUNT_W{1'b0}};
       tr_bad_next = {COUNT_W{1'b0}};
     end
-    if (tr_alt_take) tr_alt_ok_next = 1'b1;
-    if (!tr_refok_next) begin
-      tr_alt_ok_next = 1'b0;
-      tr_second_next = 1'b0;
-    end
+    if (!tr_refok_next) tr_second_next = 1'b0;
   end
 
   // A fine event, or a clear of phase lock by a sync, restarts the score block.
   assign tr_score_restart = tr_event || (tr_plock_block && !tr_plock_next);
 
+  // REFERENCE CORRECTION, due at the third word after the event
+  wire [WAIT_W-1:0] tr_adj_wait_next;
+  wire signed [TIME_W-1:0] tr_time_adj;
+
+  assign tr_adj_wait_next = tr_event ? ADJ_WAIT
+      : (tr_adj_wait_q == {WAIT_W{1'b0}}) ? {WAIT_W{1'b0}} : tr_adj_wait_q - 2'd1;
+  assign tr_time_adj = (tr_adj_wait_next == 2'd1) ?
+      tr_time_next - {{(TIME_W - ADJ_W) {tr_adj_q[ADJ_W-1]}}, tr_adj_q} : tr_time_next;
+
+  // PAIR INTO THE WINDOW
+  // The window of a search that closed, of a reference that was dropped or
+  // of a tracking window that closed starts empty.
+  wire                      tr_closed;
+  wire                      tr_drop;
+  wire                      tr_search_next;
+  wire                      tr_in_window;
+  wire                      tr_enter;
+  wire                      tr_fresh;
+  wire signed [ TIME_W-1:0] tr_pair_span;
+  wire        [TOTAL_W-1:0] tr_base_best;
+  wire        [TOTAL_W-1:0] tr_base_runner;
+  wire        [ DIST_W-1:0] tr_base_dist;
+  wire                      tr_base_wide;
+  wire                      tr_base_narrow;
+  wire                      tr_base_last;
+  wire                      tr_base_wdef;
+  wire                      tr_beside;
+  wire                      tr_greater;
+
+  assign tr_closed = tr_search_close || tr_track_close;
+  assign tr_drop = (tr_refok_q && !tr_refok_next) || (tr_search_close && tr_refok_next) ||
+      (!tr_refok_next && tr_defect_s3);
+  assign tr_search_next = !tr_refok_next && !tr_drop;
+  assign tr_pair_span = tr_time_q - $signed({{(TIME_W - PDIST_W) {1'b0}}, tr_pair_dist_s3});
+  assign tr_in_window = (tr_pair_span <= tr_width) && (tr_pair_span >= -tr_width);
+  assign tr_enter = tr_pair_s3 && tr_pair_eligible_s3 &&
+      (tr_search_next || (tr_refok_next && !tr_closed && tr_in_window));
+  assign tr_fresh = tr_closed || tr_drop;
+
+  assign tr_base_best = tr_fresh ? {TOTAL_W{1'b0}} : tr_best_q;
+  assign tr_base_runner = tr_fresh ? {TOTAL_W{1'b0}} : tr_runner_q;
+  assign tr_base_dist = tr_fresh ? {DIST_W{1'b0}} : tr_dist_aged;
+  assign tr_base_wide = !tr_fresh && tr_bwide_q;
+  assign tr_base_narrow = !tr_fresh && tr_bnarrow_q;
+  assign tr_base_last = !tr_fresh && tr_blast_q;
+  assign tr_base_wdef = !tr_fresh && tr_wdef_q;
+  assign tr_beside = tr_pair_neighbour_s3 && tr_base_last;
+  assign tr_greater = tr_pair_total_s3 > tr_base_best;
+
+  reg [TOTAL_W-1:0] tr_best_next;
+  reg [TOTAL_W-1:0] tr_runner_next;
+  reg [ DIST_W-1:0] tr_bdist_next;
+  reg               tr_bwide_next;
+  reg               tr_bnarrow_next;
+  reg               tr_blast_next;
+  reg               tr_wdef_next;
+
+  always @(*) begin
+    tr_best_next    = tr_base_best;
+    tr_runner_next  = tr_base_runner;
+    tr_bdist_next   = tr_base_dist;
+    tr_bwide_next   = tr_base_wide;
+    tr_bnarrow_next = tr_base_narrow;
+    tr_blast_next   = tr_base_last && !tr_pair_s3;
+    tr_wdef_next    = tr_base_wdef;
+
+    if (tr_enter) begin
+      if (tr_greater) begin
+        tr_best_next    = tr_pair_total_s3;
+        tr_bdist_next   = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
+        tr_bwide_next   = tr_pair_wide_s3;
+        tr_bnarrow_next = tr_pair_narrow_s3;
+        tr_blast_next   = 1'b1;
+        if (!tr_beside) tr_runner_next = tr_base_best;
+      end else if (!tr_beside && (tr_pair_total_s3 > tr_base_runner)) begin
+        tr_runner_next = tr_pair_total_s3;
+      end
+    end
+
+    // A defect word costs the tracking window its sync.
+    if (tr_refok_next && !tr_closed && (tr_time_q >= -tr_width) && tr_defect_s3) begin
+      tr_wdef_next = 1'b1;
+    end
+  end
+
+  // SEARCH WINDOW LENGTH
+  wire [WORDS_W-1:0] tr_swords_next;
+
+  assign tr_swords_next = !tr_search_next ? {WORDS_W{1'b0}}
+      : tr_search_close ? {{(WORDS_W - 1) {1'b0}}, 1'b1} : tr_swords_q + 1'b1;
+
   // STAGE 4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_refok_q      <= 1'b0;
+      tr_swords_q     <= {WORDS_W{1'b0}};
       tr_time_q       <= WORD_EIGHTHS;
       tr_miss_q       <= {COUNT_W{1'b0}};
       tr_good_q       <= {COUNT_W{1'b0}};
       tr_bad_q        <= {COUNT_W{1'b0}};
-      tr_alt_ok_q     <= 1'b0;
-      tr_alt_pos_q    <= {ALT_W{1'b0}};
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
       tr_strike_q     <= 1'b0;
@@ -342,14 +444,23 @@ module ag_tr_sync (
       tr_event_s4     <= 1'b0;
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
+      tr_best_q       <= {TOTAL_W{1'b0}};
+      tr_bdist_q      <= {DIST_W{1'b0}};
+      tr_bwide_q      <= 1'b0;
+      tr_bnarrow_q    <= 1'b0;
+      tr_blast_q      <= 1'b0;
+      tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_wdef_q       <= 1'b0;
+      tr_adj_err_q    <= {SPAN_W{1'b0}};
+      tr_adj_lag_q    <= {LAGGED_W{1'b0}};
+      tr_adj_wait_q   <= {WAIT_W{1'b0}};
     end else if (!regs_enable) begin
       tr_refok_q      <= 1'b0;
+      tr_swords_q     <= {WORDS_W{1'b0}};
       tr_time_q       <= WORD_EIGHTHS;
       tr_miss_q       <= {COUNT_W{1'b0}};
       tr_good_q       <= {COUNT_W{1'b0}};
       tr_bad_q        <= {COUNT_W{1'b0}};
-      tr_alt_ok_q     <= 1'b0;
-      tr_alt_pos_q    <= {ALT_W{1'b0}};
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
       tr_strike_q     <= 1'b0;
@@ -359,23 +470,61 @@ module ag_tr_sync (
       tr_event_s4     <= 1'b0;
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
+      tr_best_q       <= {TOTAL_W{1'b0}};
+      tr_bdist_q      <= {DIST_W{1'b0}};
+      tr_bwide_q      <= 1'b0;
+      tr_bnarrow_q    <= 1'b0;
+      tr_blast_q      <= 1'b0;
+      tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_wdef_q       <= 1'b0;
+      tr_adj_err_q    <= {SPAN_W{1'b0}};
+      tr_adj_lag_q    <= {LAGGED_W{1'b0}};
+      tr_adj_wait_q   <= {WAIT_W{1'b0}};
     end else if (tr_valid_s3) begin
-      tr_refok_q <= tr_refok_next;
-      tr_time_q <= tr_time_next;
-      tr_miss_q <= tr_miss_next;
-      tr_good_q <= tr_good_next;
-      tr_bad_q <= tr_bad_next;
-      tr_alt_ok_q <= tr_alt_ok_next;
-      tr_second_q <= tr_second_next;
-      tr_held_q <= tr_held_next;
-      tr_strike_q <= tr_strike_next;
-      tr_frac_q <= tr_frac_next;
-      tr_alt_pos_q <= tr_alt_take ? {{(ALT_W - DIST_W) {1'b0}}, tr_pos[DIST_W-1:0]} : tr_alt_pos_inc;
-      tr_freq_lock <= tr_flock_next;
-      tr_phase_lock <= tr_plock_next;
-      tr_event_s4 <= tr_event;
+      tr_refok_q      <= tr_refok_next;
+      tr_swords_q     <= tr_swords_next;
+      tr_time_q       <= tr_time_adj;
+      tr_miss_q       <= tr_miss_next;
+      tr_good_q       <= tr_good_next;
+      tr_bad_q        <= tr_bad_next;
+      tr_second_q     <= tr_second_next;
+      tr_held_q       <= tr_held_next;
+      tr_strike_q     <= tr_strike_next;
+      tr_frac_q       <= tr_frac_next;
+      tr_freq_lock    <= tr_flock_next;
+      tr_phase_lock   <= tr_plock_next;
+      tr_event_s4     <= tr_event;
       tr_event_err_s4 <= tr_err[SPAN_W-1:0];
       tr_freq_lost_s4 <= tr_freq_lock && !tr_flock_next;
+      tr_best_q       <= tr_best_next;
+      tr_bdist_q      <= tr_bdist_next;
+      tr_bwide_q      <= tr_bwide_next;
+      tr_bnarrow_q    <= tr_bnarrow_next;
+      tr_blast_q      <= tr_blast_next;
+      tr_runner_q     <= tr_runner_next;
+      tr_wdef_q       <= tr_wdef_next;
+      tr_adj_wait_q   <= tr_adj_wait_next;
+      if (tr_event) begin
+        tr_adj_err_q <= tr_err[SPAN_W-1:0];
+        tr_adj_lag_q <= ({{(LAGGED_W - DIST_W) {1'b0}}, tr_dist_aged} + CORRECTION_LAG) *
+            EVENT_SCALE;
+      end
+    end
+  end
+
+  // The product settles one cycle after the event, before the correction is due.
+  // Its low 24 bits are the fraction that the shift drops.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PROD_W-1:0] tr_adj_prod;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tr_adj_prod = tr_adj_err_q * $signed({1'b0, tr_adj_lag_q});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_adj_q <= {ADJ_W{1'b0}};
+    end else begin
+      tr_adj_q <= tr_adj_prod[PROD_W-1:24];
     end
   end
 
@@ -384,7 +533,7 @@ module ag_tr_sync (
     if (!rst_n) begin
       tr_sync_miss <= 1'b0;
     end else begin
-      tr_sync_miss <= regs_enable && tr_valid_s3 && tr_expire && tr_freq_lock;
+      tr_sync_miss <= regs_enable && tr_valid_s3 && tr_track_miss && tr_freq_lock;
     end
   end
 

@@ -825,10 +825,14 @@ and word. The loop noise bandwidth must therefore stay near 1e-3 per word
 to keep the timing error below 3% of *T*, which sets the tracking gains.
 
 - One 9T length has a standard deviation near 0.33 *T* (3.7%), and the
-  sum of the two 9T lengths is no better (3.7 eighths in 144). A coarse
-  correction from it would leave more error than the 4% it removes, so
-  the 9T lengths only check a candidate (``dev``) and never correct the
-  frequency.
+  sum of the two 9T lengths is no better (3.7 eighths in 144). Under the
+  acquisition gains the sampling phase moves with the phase error, and
+  single runs spread further (58 to 80 eighths for a 9T run at 0.8
+  Gbit/s). The sync leads an 8T-8T data pair by 15 to 17 eighths, so with
+  SYNC_MARGIN = 8 such a pair in the window takes the sync's window in
+  about 4% to 8% of cases at +4%. An 8T-9T pair beside the sync is taken
+  instead of the sync in about 1% to 2% of syncs before frequency lock,
+  which shifts one spacing by 9T.
 - The sync spacing has the same end-point noise over 1,932 bits, a
   standard deviation near 3 eighths, or 0.02% (5 codes at 1.6 GHz). One
   confirmed spacing takes a 4% offset to within the pull-in range of the
@@ -845,12 +849,15 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   1.4 in standard deviations, so SCORE_LOG2 is 7 or 8.
 - A frame is the unit of the lock timeline. The testbench raises
   CTRL.ENABLE some 25 to 50 edges after its channel starts, so the sync at
-  bit 0 is missed. The sync near bit 1,932 becomes the reference, the one
-  near bit 3,864 gives the fine event and frequency lock, and the block
-  that starts there gives phase lock 512 bits later, near bit 4,400. A
-  missed sync costs one frame through the second window (near bit 6,300),
-  and so does a first spacing with a 9T shift, which the next spacing
-  corrects. Two such losses come close to the 8,000-bit target.
+  bit 0 is missed. The first search window ends near bit 2,100 and takes
+  the sync near bit 1,932 as the reference. The tracking window around
+  the sync near bit 3,864 closes some 150 bits after it and gives the fine
+  event and frequency lock, and the block that starts there gives phase
+  lock 512 bits later, near bit 4,550, or a block later if the first block
+  still holds the pull-in. A missed sync costs one frame through the
+  second window, and so do a first spacing with a 9T shift and a first
+  search window that holds two syncs. Two such losses come close to the
+  8,000-bit target.
 - In phase lock the span of the three-crossing sync point against the
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),

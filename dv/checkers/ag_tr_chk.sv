@@ -1,9 +1,14 @@
-// Assertions on the DCO word, clamps, lock flags and word-driven state of ag_tr.
+// Assertions on the DCO word, clamps, sync windows, lock flags and word-driven state of ag_tr.
 module ag_tr_chk #(
+    parameter int VARIANT = 0,
     parameter int DCO_W = 14,
-    parameter int INT_W = 30,
+    parameter int NCO_W = 16,
+    parameter int INT_W = 32,
     parameter int FRAC_BITS = 16,
-    parameter int TIME_W = 16
+    parameter int TIME_W = 16,
+    parameter int TOTAL_W = 10,
+    parameter int DIST_W = 15,
+    parameter int WORDS_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,6 +16,8 @@ module ag_tr_chk #(
     input logic [DCO_W-1:0] regs_dco_init,
     input logic [DCO_W-1:0] regs_dco_min,
     input logic [DCO_W-1:0] regs_dco_max,
+    input logic [NCO_W-1:0] regs_nco_init,
+    input logic [NCO_W-1:0] regs_nco_max,
     input logic [DCO_W-1:0] tr_dco_word,
     input logic tr_freq_lock,
     input logic tr_phase_lock,
@@ -41,8 +48,23 @@ module ag_tr_chk #(
     input logic tr_phase_acquired,
     input logic tr_phase_settled,
     input logic signed [TIME_W-1:0] tr_time,
-    input logic tr_narrow_keep,
-    input logic tr_wide_keep
+    input logic tr_defect_s3,
+    input logic tr_pair_s3,
+    input logic tr_pair_eligible_s3,
+    input logic tr_refok,
+    input logic [WORDS_W-1:0] tr_swords,
+    input logic [TOTAL_W-1:0] tr_best,
+    input logic [TOTAL_W-1:0] tr_runner,
+    input logic [DIST_W-1:0] tr_bdist,
+    input logic tr_bwide,
+    input logic tr_bnarrow,
+    input logic tr_wdef,
+    input logic tr_search_close,
+    input logic tr_track_close,
+    input logic tr_winner,
+    input logic tr_confirm,
+    input logic tr_enter,
+    input logic [1:0] tr_adj_wait
 );
 
   // The state before the first reset is random, so checking starts after it.
@@ -104,28 +126,55 @@ module ag_tr_chk #(
     end
   end
 
-  // DCO WORD
-  // The word loads DCO_INIT at each disabled edge, so it shows the value of the cycle before
-  ap_dco_init_while_disabled :
-  assert property (@(posedge clk) disable iff (!active) disabled_q |-> tr_dco_word == $past(
-      regs_dco_init
-  ));
+  // INTEGRATOR AND DCO WORD
+  // In variant A the integrator holds the NCO step, and the DCO word is not driven by the loop.
+  logic [INT_W-1:0] intg_low;
+  logic [INT_W-1:0] intg_high;
+  logic [INT_W-1:0] intg_start;
+  logic             limits_ordered;
 
-  ap_dco_within_clamps :
-  assert property (@(posedge clk) disable iff (!active)
-      regs_enable && stepped && clamps_ordered
-      |-> (tr_dco_word >= regs_dco_min) && (tr_dco_word <= regs_dco_max));
+  if (VARIANT == 0) begin : g_dco
+    assign intg_low = INT_W'({regs_dco_min, {FRAC_BITS{1'b0}}});
+    assign intg_high = INT_W'({regs_dco_max, {FRAC_BITS{1'b0}}});
+    assign intg_start = INT_W'({regs_dco_init, {FRAC_BITS{1'b0}}});
+    assign limits_ordered = clamps_ordered;
 
-  ap_dco_changes_on_step :
-  assert property (@(posedge clk) disable iff (!active) active_q && $changed(
-      tr_dco_word
-  ) |-> step_q || disabled_q);
+    // The word loads DCO_INIT at each disabled edge, so it shows the value of the cycle before
+    ap_dco_init_while_disabled :
+    assert property (@(posedge clk) disable iff (!active) disabled_q |-> tr_dco_word == $past(
+        regs_dco_init
+    ));
+
+    ap_dco_within_clamps :
+    assert property (@(posedge clk) disable iff (!active)
+        regs_enable && stepped && clamps_ordered
+        |-> (tr_dco_word >= regs_dco_min) && (tr_dco_word <= regs_dco_max));
+
+    ap_dco_changes_on_step :
+    assert property (@(posedge clk) disable iff (!active) active_q && $changed(
+        tr_dco_word
+    ) |-> step_q || disabled_q);
+
+    ap_clamp_min_word :
+    assert property (@(posedge clk) disable iff (!active)
+        tr_clamp_min |-> tr_dco_word == regs_dco_min);
+
+    ap_clamp_max_word :
+    assert property (@(posedge clk) disable iff (!active)
+        tr_clamp_max |-> tr_dco_word == regs_dco_max);
+  end else begin : g_nco
+    localparam logic [NCO_W-1:0] StepOne = NCO_W'(16'h4000);  // 1.0 ADC sample
+
+    assign intg_low = INT_W'({StepOne, {FRAC_BITS{1'b0}}});
+    assign intg_high = INT_W'({regs_nco_max, {FRAC_BITS{1'b0}}});
+    assign intg_start = INT_W'({regs_nco_init, {FRAC_BITS{1'b0}}});
+    assign limits_ordered = regs_nco_max >= StepOne;
+  end
 
   ap_integrator_within_clamps :
   assert property (@(posedge clk) disable iff (!active)
-      regs_enable && intg_stepped && clamps_ordered
-      |-> (tr_intg_q >= {regs_dco_min, {FRAC_BITS{1'b0}}})
-          && (tr_intg_q <= {regs_dco_max, {FRAC_BITS{1'b0}}}));
+      regs_enable && intg_stepped && limits_ordered
+      |-> (tr_intg_q >= intg_low) && (tr_intg_q <= intg_high));
 
   ap_integrator_held_on_defect :
   assert property (@(posedge clk) disable iff (!active) step_defect_q && regs_enable |-> $stable(
@@ -134,9 +183,9 @@ module ag_tr_chk #(
 
   ap_integrator_restarts_on_lost_lock :
   assert property (@(posedge clk) disable iff (!active)
-      step_lost_q && regs_enable |-> tr_intg_q == {$past(
-      regs_dco_init
-  ), {FRAC_BITS{1'b0}}});
+      step_lost_q && regs_enable |-> tr_intg_q == $past(
+      intg_start
+  ));
 
   ap_integrator_changes_on_step :
   assert property (@(posedge clk) disable iff (!active) active_q && $changed(
@@ -146,14 +195,6 @@ module ag_tr_chk #(
   // CLAMP PULSES
   ap_clamp_exclusive :
   assert property (@(posedge clk) disable iff (!active) !(tr_clamp_min && tr_clamp_max));
-
-  ap_clamp_min_word :
-  assert property (@(posedge clk) disable iff (!active)
-      tr_clamp_min |-> tr_dco_word == regs_dco_min);
-
-  ap_clamp_max_word :
-  assert property (@(posedge clk) disable iff (!active)
-      tr_clamp_max |-> tr_dco_word == regs_dco_max);
 
   ap_clamp_only_after_step :
   assert property (@(posedge clk) disable iff (!active) (tr_clamp_min || tr_clamp_max) |-> step_q);
@@ -174,8 +215,9 @@ module ag_tr_chk #(
       disabled_q |-> !tr_freq_lock && !tr_phase_lock && !tr_clamp_min && !tr_clamp_max);
 
   // PHASE SCORE
-  localparam int TimeLow = -16488;  // tsync + 32 - adj, tsync -16480 to 17311, adj -40 to 40
-  localparam int TimeHigh = 17383;
+  // t of the next word: a reference at least 15456 back, less a correction of at most 512
+  localparam int TimeLow = -15968;
+  localparam int TimeHigh = 2208;  // the widest window closes 160 past its width
 
   logic [8:0] block_words;
   logic lock_word_q;
@@ -282,6 +324,84 @@ module ag_tr_chk #(
   ap_sync_miss_single :
   assert property (@(posedge clk) disable iff (!active) tr_sync_miss |=> !tr_sync_miss);
 
+  // SYNC WINDOWS
+  logic sync_word;
+  logic [3:0] margin;
+  logic [3:0] unlock_count;
+  logic signed [TIME_W:0] span;
+  logic signed [TIME_W:0] width;
+  logic [DIST_W-1:0] dist_aged;
+
+  assign sync_word = regs_enable && tr_valid_s3;
+  assign margin = regs_lock_time[31:28];
+  assign unlock_count = (regs_lock_time[7:4] == 4'd0) ? 4'd1 : regs_lock_time[7:4];
+  assign dist_aged = (tr_bdist > DIST_W'(32767 - 32)) ? DIST_W'(32767) : tr_bdist + DIST_W'(32);
+  assign span = (TIME_W + 1)'(tr_time) - (TIME_W + 1)'($signed({1'b0, dist_aged}));
+  assign width = tr_second ? 2048 : 1024;
+
+  ap_search_window_length :
+  assert property (@(posedge clk) disable iff (!active) tr_swords <= WORDS_W'(512));
+
+  ap_search_only_without_reference :
+  assert property (@(posedge clk) disable iff (!active) tr_refok |-> tr_swords == 0);
+
+  ap_runner_below_best :
+  assert property (@(posedge clk) disable iff (!active) tr_runner <= tr_best);
+
+  // A pair enters a tracking window only within its width, and the span of
+  // the maximum does not change while the window is open.
+  ap_winner_inside_tracking_window :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_refok && (tr_bwide || tr_bnarrow) |-> (span >= -width) && (span <= width));
+
+  ap_tracking_window_closes_in_time :
+  assert property (@(posedge clk) disable iff (!active) tr_refok |-> tr_time <= width + 160);
+
+  ap_window_closes_on_time :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_track_close |-> tr_refok && tr_time > width + 128);
+
+  ap_search_closes_at_full_length :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_search_close |-> !tr_refok && tr_swords == WORDS_W'(512));
+
+  ap_accept_only_with_margin :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_winner |-> (tr_best - tr_runner) >= TOTAL_W'(margin) && (tr_bwide || tr_bnarrow));
+
+  ap_no_accept_in_defect :
+  assert property (@(posedge clk) disable iff (!active) tr_winner |-> !tr_wdef);
+
+  ap_confirm_needs_winner :
+  assert property (@(posedge clk) disable iff (!active) tr_confirm |-> tr_winner && tr_track_close);
+
+  ap_defect_restarts_search :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_defect_s3 && !tr_refok && !tr_search_close |=> tr_swords == 0 && tr_best == 0);
+
+  ap_no_ineligible_pair_enters :
+  assert property (@(posedge clk) disable iff (!active) tr_enter |-> tr_pair_s3 && tr_pair_eligible_s3);
+
+  ap_reference_after_search_accept :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && tr_winner |=> tr_refok && tr_best == 0 && !tr_second);
+
+  // The correction of a fine event falls three words later, inside an open window.
+  ap_correction_in_open_window :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_adj_wait != 0 |-> !tr_track_close && !tr_search_close);
+
+  // SLIP STATE
+  ap_bad_below_unlock_count :
+  assert property (@(posedge clk) disable iff (!active) tr_bad < unlock_count);
+
+  ap_slip_only_when_held :
+  assert property (@(posedge clk) disable iff (!active) tr_slip |-> tr_held && tr_confirm);
+
+  ap_slip_clears_phase_lock_only :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_slip |=> !tr_phase_lock && tr_freq_lock && tr_refok && !tr_held);
+
   // COVER
   cp_sync_miss :
   cover property (@(posedge clk) disable iff (!active) tr_sync_miss);
@@ -310,9 +430,27 @@ module ag_tr_chk #(
   cp_tracking_gains :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_phase_settled));
 
-  cp_cluster_kept :
+  cp_search_without_winner :
+  cover property (@(posedge clk) disable iff (!active) sync_word && tr_search_close && !tr_winner);
+
+  cp_search_accepted :
+  cover property (@(posedge clk) disable iff (!active) sync_word && tr_search_close && tr_winner);
+
+  cp_margin_refused :
   cover property (@(posedge clk) disable iff (!active)
-      regs_enable && (tr_narrow_keep || tr_wide_keep));
+      sync_word && tr_track_close && !tr_wdef && tr_best != 0 && !tr_winner);
+
+  cp_defect_window :
+  cover property (@(posedge clk) disable iff (!active) sync_word && tr_track_close && tr_wdef);
+
+  cp_second_window :
+  cover property (@(posedge clk) disable iff (!active) $rose(tr_second));
+
+  cp_confirmed :
+  cover property (@(posedge clk) disable iff (!active) sync_word && tr_confirm);
+
+  cp_fine_event :
+  cover property (@(posedge clk) disable iff (!active) regs_enable && tr_event_s4);
 
   cp_clamp_min :
   cover property (@(posedge clk) disable iff (!active) tr_clamp_min);

@@ -29,9 +29,7 @@ TB_ALL_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 # The variant S build has no ag_interp, and Verilator rejects a bind whose
 # target is missing, so the interpolator checker is left out.
 TB_CHECKERS := $(filter-out dv/checkers/ag_interp_%,$(TB_ALL_CHECKERS))
-# The timing recovery checker states the DCO word and its clamps, which hold
-# in variant S only. In variant A dco_word is checked by the testbench.
-TB_A_CHECKERS := $(filter-out dv/checkers/ag_tr_%,$(TB_ALL_CHECKERS))
+TB_A_CHECKERS := $(TB_ALL_CHECKERS)
 
 TB_PY_CFLAGS := $(shell python3-config --includes)
 TB_PY_LDFLAGS := $(shell python3-config --ldflags --embed)
