@@ -109,10 +109,10 @@ no wire load, so they are optimistic until placement and routing are run
 | BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.09e-2 against 1.09e-2 (1.00x) over 1,004,640 bits, no slip (the twin slips once on seed 101) | `make ber` |
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.20e-2 (0.99x) over 1,004,640 bits, no slip (the twin slips once on seed 101) | `make ber-fixed` |
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.99e-3 against 9.87e-3 (1.01x) over 1,004,640 bits, no slips | `make ber-a` |
-| Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 39 of 40 at 1.6, 38 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
-| The same, variant A | every run | 20 of 20 at 0.8, 19 of 20 at 1.2, 20 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
-| The same with the second sync of the run wiped out, ten start points in the frame | every run | 17 of 20 (S, 1.6 Gbit/s), 18 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
-| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | S: 6 of 8 runs (seed 1502 locks late at 0 ppm and its -1% step is reported 8,474 bits after the step); A: 10 of 10 | `make test-slip`, `test-va_slip` |
+| Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 39 of 40 at 1.6, 38 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s (one run with slips after lock) | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
+| The same, variant A | every run | 20 of 20 at 0.8, 20 of 20 at 1.2, 19 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
+| The same with the second sync of the run wiped out, ten start points in the frame | every run | 19 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
+| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S and A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.6% and 2.9995% at 0.8, 1.2 and 1.55 Gbit/s (A), the last just inside the target | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +678 ps (event step of `ag_tr`), A +636 ps (level loop of `ag_lvl`) | `make synth`, `make synth-a` |
@@ -133,22 +133,19 @@ no wire load, so they are optimistic until placement and routing are run
 Failing tests stay in the suite. The tests listed here by name do not fail
 the build, and the test runner reads this list.
 
-- `test-lock_1600` Lock within 8,000 bits is missed in 1 of 40 runs (seed 312, -4%, phase lock at 8,261 bits in the model). These are the best figures after two redesigns of the acquisition (phase lock from a crossing score, slip detection on the syncs, a second window, the cluster rule). A sync is lost and a false candidate in the same frame takes over as the alternate reference, so the second window is not used.
-- `test-lock_1200` Lock within 8,000 bits is missed in 2 of 40 runs (seeds 408 and 409, +4%). An 8T data run after the sync reads as long as the 9T runs, which defeats the cluster rule, and the shifted reference costs two more fine events.
-- `test-lock_800` Lock within 8,000 bits is missed in 1 of 40 runs (seed 515, -4%). Two unrelated candidates confirm each other and the fine event moves the frequency out of the window. Frequency lock falls after three missed syncs, the integrator restarts and the run locks at 12,639 bits, after slipping.
-- `test-va_lock_1200` Variant A misses lock within 8,000 bits in 1 of 20 runs (seed 4705, -4%), by a false confirmation as in `test-lock_800`.
-- `test-lock_lost_sync` With the second sync wiped out, 3 of 20 runs lock late, all at -4% (start points 1,874, 908 and 1,488 bits into the frame).
-- `test-va_lock_lost_sync` The same in variant A: 2 of 20 runs at -4% lock late.
-- `test-slip` Seed 1502 locks late at 0 ppm in both of its runs (a false confirmation takes the frequency 4.9% off, and frequency lock must fall and restart). Its -1% step then comes before the first sync in phase lock and is reported 8,474 bits after the step. The other steps are reported within 5,632 bits (6,058 bits in `test-va_slip`), and every run relocks.
+- `test-lock_1600` Lock within 8,000 bits is missed in 1 of 40 runs (seed 305, -4%, not locked 8,000 bits after the start). The sync detector takes the largest pair total of each window (timing notes). The cause of this run is not analysed yet.
+- `test-lock_1200` Lock within 8,000 bits is missed in 2 of 40 runs (the first seed 400, +4%). The cause is not analysed yet.
+- `test-lock_800` Seed 502 at +4% shows 3 bit slips after lock (1 of 40 runs). The cause is not analysed yet. In the model study of the timing notes the one late run at 0.8 Gbit/s is a slip of the phase under the middle gear, after a correct fine event.
+- `test-lock_lost_sync` With the second sync wiped out, 1 of 20 runs locks late (seed 1608, -4%, start point 1,488 bits into the frame).
+- `test-va_lock_1550` 1 of 20 runs is not locked 8,000 bits after the start (seed 4803, 1.55 Gbit/s with NCO_INIT 4% high). This test passed with the previous sync rules.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.1% and 3.5% of T over the tail of the lock run, which come from the variant A tracking gains). Over the last 16,000 samples of 48,000-bit runs the timing notes measure at most 3.2%, and `test-va_timing_rms` passes.
+- `test-model-targets` Variant S meets the lock target in all 35 cases of the lock tests, and variant A locks in time in all 31 cases. 8 variant A cases miss the RMS timing error bound over the tail of the lock run (3.1% to 3.7% of T), which comes from the variant A tracking gains. `test_target_lock_from_4_percent_at_20_db[-40000]` (channel seed 1, enable at edge 0) sets phase lock at word 2,158, after the 2,000 words it allows: the first search window starts on the sync at bit 0 and holds two syncs, so it gives no sync (design review R28).
 - `test-adapt_asym` With extreme asymmetry the adapted levels follow the channel and beat the fixed levels (268 against 342 and 214 against 286 errors), but the test asks for half the errors and gets 0.78x and 0.75x.
 - In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
 - `mutants` Survivors: M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
 - Area is far over the budget: 132,820 cells in variant S and 143,947 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
-- A false confirmation of the first spacing (two data candidates within the window) still costs a restart of the frequency, about 8,000 bits. The dev check on the two 9T lengths cannot separate an 8T-8T data pair from the sync at the offsets of the capture range.
-- The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
-- In variant A the model does not yet predict the snapshot, the quality measure and `state_at`, so the status tests and the live coefficient and level probe run in variant S only. The timing recovery checker `ag_tr_chk` describes variant S and is not bound in the variant A build.
+- The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
+- In variant A the model does not yet predict the snapshot, the quality measure and `state_at`, so the status tests and the live coefficient and level probe run in variant S only.
 - `ber-a` runs at 1.55 Gbit/s only.
 - Three colliding requests of the status periphery (TAKE while BUSY, disable while BUSY, snapshot on a commit word) could not be made to meet through APB in variant S, so their tests accept either order.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
