@@ -250,9 +250,10 @@ of them pass.
        same acquisition takes the lock past 8,000 bits.
      - medium
      - Not fixed. Taking the later of two wide pairs one frame apart as a
-       first spacing was proposed and is not built. No late run of the
-       model lock study came from this case.
-     - the lock tests, random start points of the testbench
+       first spacing was proposed and is not built. The model target case
+       at -4% with the enable on the sync at bit 0 locks late from it.
+     - ``test_target_lock_from_4_percent_at_20_db`` in
+       ``test-model-targets`` (fails), the lock tests
    * - R29
      - A defect word discarded the whole 512-word search window, so the
        first clean window could start 2,048 samples after the defect, and

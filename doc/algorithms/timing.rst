@@ -876,131 +876,72 @@ with PREFILTER = 0 and the reset values above.
 Lock
 ~~~~
 
-The runs are exactly the scenarios of the testbench lock tests: channel
-seeds 100 · *s* + *i* with *s* = 3, 4, 5 (variant S, *i* = 0 to 19) and
-46, 47, 48 (variant A, *i* = 0 to 9), each at +4% and -4%, DCO_INIT or
-NCO_INIT at the nominal rate, and a channel that starts with a sync at
-channel edge 0. At 1.55 Gbit/s +4% the channel runs at 1.55 Gbit/s and
-NCO_INIT starts 4% high, as in the testbench. CTRL.ENABLE rises at the
-edge at which the testbench raised it (23 to 58 edges after channel edge
-0, read from a testbench run of each test), and the first scenario at 1.2
-and 0.8 Gbit/s keeps the DCO at code 15000 for its first 13 and 17 cycles,
-as the testbench does. The runs last 16,000 bits. Lock time is counted in
-channel bits from channel edge 0 to the point after which both flags stay
-set.
+The runs are the scenarios of the variant S testbench lock tests: channel
+seeds 100 · *s* + *i* with *s* = 3, 4, 5 and *i* = 0 to 19, each at +4%
+and -4%, DCO_INIT at the nominal rate, and a channel that starts with a
+sync at channel edge 0. CTRL.ENABLE rises at edge 36 (the testbench raises
+it 25 to 50 edges after channel edge 0). The runs last 12,000 bits. Lock
+time is counted in channel bits from channel edge 0 to the point after
+which both flags stay set. The harness is ``lock_study`` of the model
+tests, which runs outside CI.
 
 .. list-table::
    :header-rows: 1
 
-   * - Variant
-     - Rate
+   * - Rate
      - Offset
      - Both flags within 8,000 bits
      - Median
      - Slowest
-   * - S
-     - 1.6 Gbit/s
+   * - 1.6 Gbit/s
      - +4%
      - 20 of 20
-     - 4,405
-     - 6,331
-   * - S
-     - 1.6 Gbit/s
+     - 5,123
+     - 7,268
+   * - 1.6 Gbit/s
      - -4%
      - 19 of 20
-     - 4,904
-     - 8,261
-   * - S
-     - 1.2 Gbit/s
-     - +4%
-     - 18 of 20
-     - 4,912
-     - 9,285
-   * - S
-     - 1.2 Gbit/s
-     - -4%
-     - 20 of 20
-     - 4,399
-     - 5,423
-   * - S
-     - 0.8 Gbit/s
+     - 4,953
+     - 8,402
+   * - 1.2 Gbit/s
      - +4%
      - 20 of 20
-     - 4,403
-     - 6,845
-   * - S
-     - 0.8 Gbit/s
+     - 5,124
+     - 6,548
+   * - 1.2 Gbit/s
      - -4%
+     - 20 of 20
+     - 4,443
+     - 4,957
+   * - 0.8 Gbit/s
+     - +4%
      - 19 of 20
-     - 4,652
-     - 12,639
-   * - A
-     - 1.55 Gbit/s
-     - +4%
-     - 10 of 10
-     - 4,400
-     - 6,332
-   * - A
-     - 1.55 Gbit/s
+     - 5,125
+     - 10,242
+   * - 0.8 Gbit/s
      - -4%
-     - 10 of 10
-     - 4,906
-     - 5,418
-   * - A
-     - 1.2 Gbit/s
-     - +4%
-     - 10 of 10
-     - 4,401
-     - 4,912
-   * - A
-     - 1.2 Gbit/s
-     - -4%
-     - 9 of 10
-     - 4,907
-     - 14,052
-   * - A
-     - 0.8 Gbit/s
-     - +4%
-     - 10 of 10
-     - 4,398
-     - 6,332
-   * - A
-     - 0.8 Gbit/s
-     - -4%
-     - 10 of 10
-     - 4,397
-     - 6,332
+     - 20 of 20
+     - 4,954
+     - 6,930
 
-Frequency lock came at a median of 3,886 bits. The target is not met on
-every run yet. The five late runs have these causes:
+Frequency lock came at a median of 4,097 bits. The two late runs have
+these causes:
 
-- S 1.6 Gbit/s -4%, seed 312: the sync near bit 3,864 is lost and a false
-  candidate seen in the same frame takes over as the alternate, so the
-  second window is not used. Phase lock at 8,261.
-- S 1.2 Gbit/s +4%, seeds 408 and 409: the first spacing has a 9T shift.
-  An 8T run after the sync reads as long as the 9T runs, which defeats the
-  cluster rule, and the shifted reference then costs two more fine events.
-  Phase lock at 8,260 and 9,285.
-- S 0.8 Gbit/s -4%, seed 515, and A 1.2 Gbit/s -4%, seed 4705: two
-  unrelated candidates 825 and 888 eighths apart confirm each other, and
-  the fine event moves the frequency outside the window. Frequency lock
-  falls after three missed syncs, the integrator restarts, and phase lock
-  comes at 12,639 and 14,052.
+- 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs
+  8T, 9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
+  sync and keeps the maximum. The first spacing is 9T short, and the
+  corrections take two more frames.
+- 0.8 Gbit/s +4%, seed 516: the fine event is correct and phase lock is set
+  near bit 4,600, but two blocks below zero clear it under the middle gear
+  and the loop relocks at 10,242 bits. The sync detector plays no part.
 
-With the enable edge fixed at 36 instead, variant S again gives 116 of 120
-in time, with seeds 312 and 315 (a false confirmation) at -4% and 1.6
-Gbit/s, 408 at +4% and 1.2 Gbit/s, and 515 late. The same harness with the
-previous rules gave 110 of 120 in variant S and 55 of 60 in variant A,
-failing the scenarios that the testbench failed. The model target test
-runs the first five channel seeds of each test and the late scenarios
-above.
-
-With the extreme asymmetry of the channel notes (0.25 of mark length and
-0.2 of amplitude, and its mirror), two seeds at ±4% for every rate of both
-variants (48 runs, 16,000 bits, the start of the lock tests) locked within
-6,334 bits. With a 2,000-bit blank at bit 12,000, after lock, in three
-seeds at ±4% for every rate of both variants (36 runs), phase lock never
-fell, and the loops were locked 8,000 bits after the blank.
+With SYNC_MARGIN at 4 and 6 the same two runs were late, and at 2 four
+(a data pair taken for the sync). In variant A the target cases of the
+model tests (channel seeds 4600 to 4604, 4700 to 4704 and 4800 to 4804 at
+both offsets, and 4705 at -4%, 31 runs of 32,000 bits) all locked within
+8,000 bits. The full variant A study and the model studies of extreme
+asymmetry and of a blank after lock were not run again with the window
+detector. The testbench tests ``asym`` and ``blank`` pass with it.
 
 Timing error
 ~~~~~~~~~~~~
@@ -1056,6 +997,10 @@ variants, 3.6 Mbit in all) phase lock never fell after it was first set.
 
 Slip detection
 ~~~~~~~~~~~~~~
+
+The runs of this section used the previous sync rules and were not run
+again with the window detector. The testbench slip tests (``slip`` and
+``va_slip``) pass with it.
 
 We stepped the channel frequency at bit 24,000 + 97 · *s* (seeds *s* = 1
 to 10), after the loop had locked and reached tracking gains. The step
