@@ -113,7 +113,7 @@ no wire load, so they are optimistic until placement and routing are run
 | The same, variant A | every run | 20 of 20 at 0.8, 20 of 20 at 1.2, 19 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 19 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S and A | `make test-slip`, `test-va_slip` |
-| Steady-state RMS timing error | at most 3% of T | 1.3% at 1.6 Gbit/s (S); 1.7%, 2.6% and 2.9995% at 0.8, 1.2 and 1.55 Gbit/s (A), the last just inside the target | `make test-timing_rms`, `test-va_timing_rms` |
+| Steady-state RMS timing error | at most 3% of T | S within the target at 1.6 Gbit/s (1.3% before the sync redesign); A within the target at 0.8 and 1.2 Gbit/s and 3.08% at 1.55 Gbit/s, above it (2.9995% before the sync redesign) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +678 ps (event step of `ag_tr`), A +636 ps (level loop of `ag_lvl`) | `make synth`, `make synth-a` |
 | ACS loop slack at 2.35 ns, slow corner | one cycle | +1,129 ps (S), +1,072 ps (A), +1,113 ps alone | `make synth`, `make synth-a`, `make synth-vit` |
@@ -138,6 +138,7 @@ the build, and the test runner reads this list.
 - `test-lock_800` Seed 502 at +4% shows 3 bit slips after lock (1 of 40 runs). The cause is not analysed yet. In the model study of the timing notes the one late run at 0.8 Gbit/s is a slip of the phase under the middle gear, after a correct fine event.
 - `test-lock_lost_sync` With the second sync wiped out, 1 of 20 runs locks late (seed 1608, -4%, start point 1,488 bits into the frame).
 - `test-va_lock_1550` 1 of 20 runs is not locked 8,000 bits after the start (seed 4803, 1.55 Gbit/s with NCO_INIT 4% high). This test passed with the previous sync rules.
+- `test-va_timing_rms` 3.08% of T at 1.55 Gbit/s against the 3% target. It passed at 2.9995% with the previous sync rules, and the variant A tracking gains are being retuned separately.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - `test-model-targets` Variant S meets the lock target in all 35 cases of the lock tests, and variant A locks in time in all 31 cases. 8 variant A cases miss the RMS timing error bound over the tail of the lock run (3.1% to 3.7% of T), which comes from the variant A tracking gains. `test_target_lock_from_4_percent_at_20_db[-40000]` (channel seed 1, enable at edge 0) sets phase lock at word 2,158, after the 2,000 words it allows: the first search window starts on the sync at bit 0 and holds two syncs, so it gives no sync (design review R28).
 - `test-adapt_asym` With extreme asymmetry the adapted levels follow the channel and beat the fixed levels (268 against 342 and 214 against 286 errors), but the test asks for half the errors and gets 0.78x and 0.75x.
