@@ -600,10 +600,10 @@ When frequency lock falls in word *n* (step 3 of the sync timing), the
 loop step of word *n* runs as above and then ``I`` takes its start value
 (``DCO_INIT * 65536``, or ``NCO_INIT * 65536`` in variant A) and the event
 steps hold zero (``q0 = q1 = q2 = 0``). Acquisition thus starts
-again from the programmed frequency. A first confirmation that pairs two
-unrelated candidates inside the window is rare, but its fine event can
-move the frequency by several percent, out of reach of the window, and
-without the restart no sync would confirm again.
+again from the programmed frequency. A first confirmation on a data pair
+is rare, but its fine event can move the frequency by several percent,
+out of reach of the window, and without the restart no sync would confirm
+again.
 
 KP gives 2^(8-KP) codes per eighth of error and KI gives 2^-KI codes per
 eighth per word. One code is 4e-5 of the frequency at 1.6 GHz and 8e-5 at
