@@ -124,13 +124,31 @@ and ``E(n) = 0`` for a word with ``def(n)`` set.
 Frequency detector
 ------------------
 
-The detector follows the runs between crossings and looks for the sync,
-two consecutive runs near 9T. The spacing of consecutive syncs against
-1,932 bits (15456 eighths) gives the frequency error. A 9T run of the sync
-is 72 eighths at lock.
+The sync is the longest pair of runs of its frame. At every crossing the
+pair total, the sum of the two runs that end there, is measured from the
+crossing fractions. Within one frame the 9T-9T sync (18T, 144 eighths at
+lock) is longer than every data pair (at most 8T-8T, 16T) by two channel
+bits at every offset of the capture range. That is about 16 eighths
+against a standard deviation of the pair total near 3.7 eighths at 20 dB.
+A fixed run-length window cannot make this separation, because 8T at +4%
+and 9T at -4% are 5 eighths apart at the sample rate. The detector
+therefore keeps a running maximum of the pair totals over a window,
+together with its position and a runner-up, and accepts the winner of a
+window as the sync only when it beats the runner-up by SYNC_MARGIN and its
+runs lie inside the run-length limits. The spacing of accepted syncs
+against 1,932 bits (15456 eighths) gives the frequency error.
 
-Runs and candidates
-~~~~~~~~~~~~~~~~~~~
+Before a sync reference is held the windows are 512 words long and follow
+each other (search windows). 512 words are 2,048 samples, one nominal frame
+plus 6%, so a window holds the end of at least one sync at any rate of the
+capture range. Once a reference is held the window follows the expected
+position of the next sync (tracking window), one frame after the reference
+and 1024 eighths to either side, or two frames and 2048 eighths while the
+detector looks for a sync it missed. Frequency lock, phase lock and slip
+detection then work on the accepted syncs.
+
+Pairs
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -143,76 +161,118 @@ Runs and candidates
      - 0 to 255
      - 255
      - distance from the last crossing to the start of the current word
-   * - ``prev9``
-     - 0, 1
-     - 0
-     - the last completed run qualified as 9T
    * - ``prevlen``
      - 0 to 255
      - 0
      - length of the last completed run
-   * - ``pend``
+   * - ``single``
      - 0, 1
      - 0
-     - a candidate waits for the run after it
-   * - ``ptotal``
-     - 0 to 510
+     - the last completed run ended at the only crossing of its word
+   * - ``chain``
+     - 0, 1
      - 0
-     - total length of the waiting candidate
-   * - ``ppos``
-     - 0 to 1023
-     - 0
-     - distance from the waiting candidate to the start of the current word
+     - a pair was formed at the last crossing
 
-Two trackers run side by side with their own copy of this state. The wide
-tracker uses the 9T window ``lo = RUN_LO``, ``hi = min(RUN_HI, 88)``, which
-covers the whole capture range. The narrow tracker uses ``lo = 72 -
-RUN_TOL``, ``hi = 72 + RUN_TOL``, which excludes 8T data runs once the
-frequency is known. Both see every word. The sync timing below takes the
-candidate of the narrow tracker while ``flock = 1`` (before the word) and
-that of the wide tracker otherwise. A run over 88 (11T) never qualifies.
+For each word *n*:
 
-For each word *n*, in order, each tracker first sets ``ppos = min(ppos +
-32, 1023)``, then:
-
-1. If ``def(n)`` is set: ``prev9 = 0``, ``pend = 0``, ``age = 255``. The
-   measurement in progress is discarded.
+1. If ``def(n)`` is set: ``single = 0``, ``chain = 0``, ``age = 255``.
+   The run in progress is discarded.
 2. Else if the word has no crossing: ``age = min(age + 32, 255)``.
-3. Else, with ``len = age + p1`` (the run that ends at the first crossing)
-   and ``ok = (lo <= len <= hi)``:
+3. Else, with ``len = age + p1``, the run that ends at the first crossing:
 
-   a. If ``pend = 1``: the waiting candidate is *accepted* when ``len <=
-      hi`` and ``ok = 0``, with total ``ptotal`` and distance ``ppos``. It
-      is also accepted when ``ok = 1`` and ``r1 - len > CLUSTER_MARGIN``,
-      where ``r1 = ptotal - prevlen`` is the first run of the waiting
-      candidate. This run is then taken as the 8T data run after the sync,
-      and ``keep = 1`` for steps b and c (``keep = 0`` otherwise). ``pend =
-      0`` in every case. A following run that qualifies and is not kept out
-      replaces the waiting candidate (step b), because the run before a sync
-      is often a long data run and the one after it rarely is.
-   b. If ``prev9 = 1``, ``ok = 1`` and ``keep = 0`` the two runs form a
-      candidate with total ``prevlen + len``. Its reference point lies at
+   a. If ``single = 1`` the word forms a pair of the runs ``prevlen`` and
+      ``len``, with total ``total = prevlen + len``. Its reference point is
       ``(c0 + 2*c1 + c2)/4`` of its three crossings, ``c1`` being the
-      crossing between the runs, so its distance from the start of the next
-      word is ``d = age + 32 - ((len - prevlen) >> 2)``. With ``c >= 2`` the
-      run after it is short and ends in this word, so the candidate is
-      accepted at once with that total and distance. With ``c = 1`` it
-      waits: ``pend = 1``, ``ptotal = prevlen + len``, ``ppos = d``.
-   c. ``prev9 = ok AND (c = 1) AND (keep = 0)``, ``prevlen = min(len,
-      255)``, ``age = 32 - p2``.
+      crossing between the runs. Its distance from the start of word *n+1*
+      is ``d = age + 32 - ((len - prevlen) >> 2)``. The pair is the
+      *neighbour* of the pair before it when ``chain = 1``, because the two
+      share the run ``prevlen``.
+   b. ``chain = single AND (c = 1)``, ``single = (c = 1)``, ``prevlen =
+      min(len, 255)``, ``age = 32 - p2``.
 
-At most one candidate is accepted per word (a accepts with ``ok = 0`` or
-``keep = 1``, b needs ``ok = 1`` and ``keep = 0``). Its distance ``pos`` is
-always measured to the start of word *n+1*.
+A pair is *eligible* when both its runs are at most ``hi = min(RUN_HI,
+88)``. Longer runs come from a missed 2T crossing, a blank or a defect, and
+such a pair never enters a window. A pair is *wide* when its total lies in
+``[2*RUN_LO, 2*hi]`` and *narrow* when both its runs lie in ``[72 -
+RUN_TOL, 72 + RUN_TOL]``. Before frequency lock the acquisition gains move
+the sampling phase by up to a tenth of a sample per word, so single runs of
+a sync read from 58 to 80 eighths at 0.8 Gbit/s, and only the total is
+checked. After frequency lock the narrow window also keeps the 8T-9T pair
+beside a sync out.
 
-The cluster rule settles the common case of three qualifying runs in a
-row. With an 8T data run before the sync the first run is the short one,
-so the later pair is taken as before. With an 8T run after the sync the
-third run is the short one, and the rule keeps the first pair. Without it
-the sync point moves by one 9T run (72 eighths), which costs two or three
-frames of acquisition. The three-crossing point spreads the crossing noise
-over the two 9T runs, and its standard deviation is 0.61 of that of the
-middle crossing alone.
+Pairs are formed at the first crossing of a word after a word with one
+crossing only. A pair that ends at a later crossing of a word, or whose
+first run lies inside one word, holds a run shorter than 4 samples and
+totals less than 120 eighths, far below a sync. Both runs of a sync end at
+the only crossing of their words, so every sync forms a pair.
+
+Window maximum
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Range
+     - Start
+     - Meaning
+   * - ``best``
+     - 0 to 176
+     - 0
+     - largest total of the window, 0 when none
+   * - ``bdist``
+     - 0 to 32767
+     - 0
+     - distance from its reference point to the start of the next word
+   * - ``bwide``, ``bnarrow``
+     - 0, 1
+     - 0
+     - its runs are wide, narrow
+   * - ``blast``
+     - 0, 1
+     - 0
+     - it is the last pair formed
+   * - ``runner``
+     - 0 to 176
+     - 0
+     - runner-up of the window
+   * - ``wdef``
+     - 0, 1
+     - 0
+     - the window holds a defect word
+
+An eligible pair with total *v* that enters the window is a neighbour of
+``best`` when the pair is a neighbour (``chain = 1`` before step 3b) and
+``blast = 1``. Then:
+
+- If ``v > best``: ``runner = best`` unless the pair is a neighbour of
+  ``best``, and ``best = v``, ``bdist = d``, ``bwide``, ``bnarrow`` from
+  the pair, ``blast = 1``.
+- Otherwise ``runner = max(runner, v)`` unless the pair is a neighbour of
+  ``best``, and ``blast = 0``.
+
+Every pair formed that does not become ``best`` clears ``blast``, whether
+it enters the window or not. A pair that shares a run with the winner is
+thus never its runner-up, so the 8T-9T pair next to a sync does not
+defeat it. A tie gives ``runner = best`` and no sync.
+
+``bdist = min(bdist + 32, 32767)`` at every word, ahead of the decision.
+A window *resets* by setting ``best``, ``runner``, ``bwide``, ``bnarrow``,
+``blast`` and ``wdef`` to 0.
+
+The winner of a window is *accepted* when
+
+.. code-block:: text
+
+   wdef = 0  and  best - runner >= SYNC_MARGIN  and
+   (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
+
+with ``flock`` before the word. A window without an accepted winner gives
+no sync. This covers a blank, a defect, a window that missed its sync and
+a window of heavy noise. A search window that holds two syncs (its start
+lies within 2,048 samples less one frame of a sync, up to 10% of windows
+at +4%) gives no sync either, and the next one takes the reference.
 
 Sync timing
 ~~~~~~~~~~~
@@ -228,6 +288,10 @@ Sync timing
      - 0, 1
      - 0
      - a sync reference is held
+   * - ``swords``
+     - 0 to 512
+     - 0
+     - words of the current search window
    * - ``tsync``
      - -16480 to 17311
      - 0
@@ -237,23 +301,15 @@ Sync timing
      - 0 to 15
      - 0
      - missed syncs since the last confirmed one
-   * - ``adj``
-     - -40 to 40
+   * - ``adj``, ``await``
+     - -512 to 511, 0 to 3
      - 0
-     - reference correction due at the next word
+     - reference correction of a fine event, and the words until it is due
    * - ``second``
      - 0, 1
      - 0
-     - the first window of the reference passed, and its confirmation is
-       sought at two frames
-   * - ``altok``
-     - 0, 1
-     - 0
-     - an alternate reference is held
-   * - ``altpos``
-     - 0 to 32767
-     - 0
-     - distance from the alternate reference to the start of the next word
+     - the first window of the reference passed, and its sync is sought at
+       two frames
    * - ``held``
      - 0, 1
      - 0
@@ -280,80 +336,102 @@ Sync timing
      - 0
      - frequency lock, phase lock
 
-The sync timing of word *n* comes after the run steps and the phase score
+The sync timing of word *n* comes after the pair step and the phase score
 of the word (section "Order within a word"). ``F`` is ``flock`` before the
-word and ``P`` is ``plock`` after the phase score. Let ``t = tsync + 32 -
-adj`` and then set ``adj = 0``, and let ``altpos = min(altpos + 32,
-32767)``.
+word and ``P`` is ``plock`` after the phase score. Let ``t = tsync + 32``,
+less ``adj`` when ``await = 1``, and then ``await = max(await - 1, 0)``.
+With a reference held, ``W = 1024 << second`` is the half width of the
+tracking window.
 
-1. If ``refok = 0`` and a candidate is accepted, it becomes the reference:
-   ``refok = 1``, ``second = 0``, ``tsync = pos - 15456``. Nothing else
-   changes.
-2. If ``refok = 1``, an accepted candidate is *confirmed* when ``|span|
-   <= W`` and ``|dev| <= TOTAL_TOL``, where ``W = 1024`` if ``second = 0``
-   and ``W = 2048`` if ``second = 1``, and
+1. Search window (``refok = 0``). When ``swords = 512`` the window closes.
+   If its winner is accepted it becomes the reference: ``refok = 1``,
+   ``second = 0``, ``tsync = bdist - 15456``. The window resets. Nothing
+   else changes.
+2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
+   By then every pair whose reference point lies inside the window has
+   ended, because a pair ends at most 128 eighths after its point. With
+   ``span = t - bdist``, the spacing error in eighths over one frame or,
+   with ``second = 1``, two, and
 
    .. code-block:: text
 
-      span = t - pos
-      dev  = total - 144 - (span >> (7 + second))
+      dev = best - 144 - (span >> (7 + second))
 
-   ``span`` is the spacing error in eighths, over one frame or, with
-   ``second = 1``, over two. ``dev`` compares the two 9T lengths with 18T
-   at the sampling rate that ``span`` implies (144/15456 is close to
-   1/128), which rejects a candidate that pairs a sync run with a
-   neighbouring data run.
+   the sync is *confirmed* when the winner is accepted and ``|dev| <=
+   TOTAL_TOL``. ``dev`` compares the pair total with 18T at the sampling
+   rate that ``span`` implies (144/15456 is close to 1/128). The window
+   resets after the rules below.
 
    - Confirmed: ``miss = 0``, and then one of the following.
 
      - ``P = 0``: with ``err = span >> second``, a *fine event* occurs if
-       ``|err| > 4*FINE_DEAD``, and then ``adj = (err >> 5) + (err >>
-       7)``. Then ``tsync = pos - 15456``, ``flock = 1`` and ``second =
-       0``.
+       ``|err| > 4*FINE_DEAD``. Then ``tsync = bdist - 15456``, ``flock =
+       1`` and ``second = 0``.
      - ``P = 1`` and ``held = 0``: ``frac = 0``. If ``|span| <=
-       4*FINE_DEAD`` then ``tsync = pos - 15456``, ``held = 1``, ``good =
-       1`` and ``strike = 0``. Otherwise, with ``strike = 0``, the
+       4*FINE_DEAD`` then ``tsync = bdist - 15456``, ``held = 1``, ``good
+       = 1`` and ``strike = 0``. Otherwise, with ``strike = 0``, the
        reference runs on, ``tsync = t - 15456``, and ``strike = 1``. With
        ``strike = 1`` the score has passed on a loop that still slips: a
-       fine event with ``err = span >> 1`` occurs, ``adj = (err >> 5) +
-       (err >> 7)``, ``tsync = pos - 15456`` and ``plock = 0``.
+       fine event with ``err = span >> 1`` occurs, ``tsync = bdist -
+       15456`` and ``plock = 0``.
      - ``P = 1`` and ``held = 1``: with ``s = clampw(span, -PHASE_TOL,
        PHASE_TOL)`` and ``m = frac + s``, ``tsync = t - 15456 - (m >> 3)``
        and ``frac = m - 8*(m >> 3)``. If ``|span| <= PHASE_TOL`` then
        ``good = min(good + 1, 15)`` and ``bad = max(bad - 1, 0)``.
        Otherwise ``bad = min(bad + 1, 15)``, and if ``bad >=
        max(UNLOCK_COUNT, 1)`` a slip is reported: ``plock = 0`` and
-       ``tsync = pos - 15456``.
+       ``tsync = bdist - 15456``.
 
-   - Not confirmed and ``t > W`` (the window has passed): with ``F = 1``
-     a flywheel reference one frame on, ``tsync = t - 15456``, and ``miss =
-     min(miss + 1, 15)``. With ``F = 0`` and ``altok = 1`` the alternate
-     reference takes over, ``tsync = altpos - 15456`` and ``second = 0``.
-     With ``F = 0``, ``altok = 0`` and ``second = 0`` the reference runs on
-     to its second frame, ``tsync = t - 15456`` and ``second = 1``. With
-     ``F = 0``, ``altok = 0`` and ``second = 1`` the reference is dropped,
-     ``refok = 0``. In all four cases ``altok = 0``.
-   - Otherwise ``tsync = t``.
-   - An accepted candidate that is not confirmed becomes the alternate
-     reference, ``altok = 1`` and ``altpos = pos``, unless the window
-     passed in this word with ``F = 0``. A reference that turns out not to
-     be a sync thus costs no more than the rest of its window, because the
-     true sync seen meanwhile takes over.
+   - Not confirmed, ``F = 1``: a flywheel reference one frame on, ``tsync
+     = t - 15456``, and ``miss = min(miss + 1, 15)``.
+   - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
+     second frame, ``tsync = t - 15456``, ``second = 1``.
+   - Not confirmed, ``F = 0``, ``second = 1``: the reference is dropped,
+     ``refok = 0``.
 
+   While the window is open (``t <= W + 128``) ``tsync = t``.
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
    ``miss = 0``, ``refok = 0``. This is the loss of frequency lock.
 4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 2,
    or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
    "Phase score"). If ``plock = 0`` then ``held = 0``, ``strike = 0``,
-   ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then ``altok = 0`` and
+   ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then
    ``second = 0``.
+5. The pair of the word enters the window as follows. With ``refok = 0``
+   after steps 1 to 4 and ``refok = 1`` before them, or a search window
+   that accepted in step 1, the window resets, ``swords = 0`` and the pair
+   is dropped. With ``refok = 0`` otherwise, a word with ``def(n)`` set
+   resets the window and sets ``swords = 0``, so the next search window
+   starts after the defect, and any other word enters its pair and sets
+   ``swords = swords + 1``. With ``refok = 1`` and no window closed in this
+   word, the pair enters when ``|t - d| <= W``, and ``wdef = wdef OR
+   def(n)`` when ``t >= -W``.
+
+A fine event of word *n* also sets ``await = 3`` and
+
+.. code-block:: text
+
+   adj = ((err * (bdist + 604)) * 1085) >> 24
+
+so the correction applies to ``t`` of word *n+3*. The correction of a fine
+event reaches the sampling some 19 words (604 eighths) after the decision,
+and the samples between the sync and that point still run at the old rate.
+``adj`` moves the new reference by the phase they gather, ``err`` times
+their length over one frame (1085 is 2^24/15456 rounded), so the next
+spacing measures the corrected rate only. The decision comes ``bdist``
+after the sync, about 1,152 eighths less the span, so ``adj`` is near 11%
+of the error. It is taken three words late so that the product can be
+pipelined. The next tracking window opens more than 13,000 eighths later.
 
 Before frequency lock a missed sync would cost two frames, because at a 4%
 offset a reference cannot run on over it: two frames drift by 1,236
 eighths, outside the one-frame window. A reference whose window passes
-with no other candidate seen therefore waits for a second window at two
-frames, twice as wide, and a sync confirmed there gives a fine event from
-half its span. The two windows do not overlap.
+without a winner therefore waits for a second window at two frames, twice
+as wide, and a sync confirmed there gives a fine event from half its span.
+The two windows do not overlap. A winner whose ``dev`` fails is treated as
+no winner rather than as a new reference. It is most often the 8T-9T pair
+beside a sync whose other run merged with a missed 2T crossing, and a
+reference on it would shift the next spacing by 9T.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -376,16 +454,17 @@ The score can pass on a loop that still slips slowly, because such a loop
 spends most of its time near the lock point. This happens after a slip
 report while the frequency error that caused it remains. The first syncs
 in phase lock therefore check the score: a span past the dead zone is
-allowed once, since one sync shifted by a 9T run gives it too, and the
-reference runs on. A second one means that the loop slips, so phase lock
-clears and the span over the two frames corrects the frequency.
+allowed once, and the reference runs on. A second one means that the loop
+slips, so phase lock clears and the span over the two frames corrects the
+frequency.
 
-The correction of a fine event reaches the sampling some 20 words after the
-sync, and the samples in between still run at the old rate. ``adj`` moves
-the new reference by that amount, about 3.9% of the error, one word later,
-so the next spacing measures the corrected rate only. A shift of 1/16
-would leave about 2% of the first error in the next spacing (13 eighths
-from a 4% offset) for the acquisition loop to pull in.
+We do not apply the 9T lengths of the accepted pair as the coarse
+frequency estimate of the 9T frequency detector in the lead paper
+(section 2). The pair total has a standard deviation near 3.7 eighths in
+144, or 2.6%, which would leave most of a 4% offset in place and add its
+own noise, while one spacing measures the frequency to 0.02%. The total is
+used only to find the sync and, through ``dev``, to check it against the
+spacing.
 
 Phase score
 ~~~~~~~~~~~
@@ -467,10 +546,10 @@ Order within a word
 For every word the steps run in this order, each using the results of the
 ones before:
 
-1. the run steps of both trackers, and the choice of candidate by ``flock``
-   before the word;
+1. the pair step;
 2. the phase score, which may set or clear ``plock``;
-3. the sync timing, steps 1 to 4, judged with ``plock`` from step 2.
+3. the sync timing, steps 1 to 5, judged with ``plock`` from step 2 and
+   ``flock`` before the word.
 
 So a slip reported by a sync wins over a block that sets phase lock in the
 same word, a block that clears phase lock lets a sync of the same word make
@@ -521,10 +600,10 @@ When frequency lock falls in word *n* (step 3 of the sync timing), the
 loop step of word *n* runs as above and then ``I`` takes its start value
 (``DCO_INIT * 65536``, or ``NCO_INIT * 65536`` in variant A) and the event
 steps hold zero (``q0 = q1 = q2 = 0``). Acquisition thus starts
-again from the programmed frequency. A first confirmation that pairs two
-unrelated candidates inside the window is rare, but its fine event can
-move the frequency by several percent, out of reach of the window, and
-without the restart no sync would confirm again.
+again from the programmed frequency. A first confirmation on a data pair
+is rare, but its fine event can move the frequency by several percent,
+out of reach of the window, and without the restart no sync would confirm
+again.
 
 KP gives 2^(8-KP) codes per eighth of error and KI gives 2^-KI codes per
 eighth per word. One code is 4e-5 of the frequency at 1.6 GHz and 8e-5 at
@@ -604,7 +683,9 @@ They change only while disabled.
 
 A word with ``def(n)`` set makes no phase update, holds the frequency and
 discards the run measurement in progress. The sync timer keeps counting
-through a defect, so a short defect costs no sync.
+through a defect. A defect word inside a tracking window costs the sync of
+that window, because a data pair must not stand in for a sync that the
+defect hid, and a defect word restarts the search window.
 
 Pipeline and latency
 --------------------
@@ -623,7 +704,7 @@ no result. Each state above changes only in its own stage.
    * - 1
      - crossing flags and fractions of the four pairs
    * - 2
-     - ``E(n)``, ``S(n)``, run trackers
+     - ``E(n)``, ``S(n)``, pair step
    * - 3
      - phase score, sync timing, fine event, ``tr_freq_lock``,
        ``tr_phase_lock``, ``P(n)`` and ``G(n)``
@@ -652,15 +733,18 @@ LOCK_CFG (static):
    * - [7:0]
      - RUN_LO
      - 64
-     - shortest 9T run before frequency lock, eighths of a sample
+     - half the smallest total of an accepted sync before frequency lock,
+       eighths of a sample
    * - [15:8]
      - RUN_HI
      - 84
-     - longest 9T run before frequency lock, eighths (88 at most)
+     - longest run of an eligible pair, and half the largest total of an
+       accepted sync before frequency lock, eighths (88 at most)
    * - [19:16]
      - RUN_TOL
      - 7
-     - 9T window half width after frequency lock, eighths around 72
+     - half width of the runs of an accepted sync after frequency lock,
+       eighths around 72
    * - [23:20]
      - TOTAL_TOL
      - 8
@@ -711,10 +795,9 @@ LOCK_TIME (static):
      - 2
      - score blocks in a row below zero that clear phase lock
    * - [31:28]
-     - CLUSTER_MARGIN
-     - 2
-     - eighths by which the first of three qualifying runs must exceed the
-       third to keep the first pair
+     - SYNC_MARGIN
+     - 8
+     - eighths by which the winner of a window must exceed its runner-up
 
 A zero count, and a SCORE_MIN of zero, act as one. SCORE_MIN is compared
 with the sum of a whole block, so it must be scaled with the block length.
@@ -755,10 +838,14 @@ and word. The loop noise bandwidth must therefore stay near 1e-3 per word
 to keep the timing error below 3% of *T*, which sets the tracking gains.
 
 - One 9T length has a standard deviation near 0.33 *T* (3.7%), and the
-  sum of the two 9T lengths is no better (3.7 eighths in 144). A coarse
-  correction from it would leave more error than the 4% it removes, so
-  the 9T lengths only check a candidate (``dev``) and never correct the
-  frequency.
+  sum of the two 9T lengths is no better (3.7 eighths in 144). Under the
+  acquisition gains the sampling phase moves with the phase error, and
+  single runs spread further (58 to 80 eighths for a 9T run at 0.8
+  Gbit/s). The sync leads an 8T-8T data pair by 15 to 17 eighths, so with
+  SYNC_MARGIN = 8 such a pair in the window takes the sync's window in
+  about 4% to 8% of cases at +4%. An 8T-9T pair beside the sync is taken
+  instead of the sync in about 1% to 2% of syncs before frequency lock,
+  which shifts one spacing by 9T.
 - The sync spacing has the same end-point noise over 1,932 bits, a
   standard deviation near 3 eighths, or 0.02% (5 codes at 1.6 GHz). One
   confirmed spacing takes a 4% offset to within the pull-in range of the
@@ -775,12 +862,15 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   1.4 in standard deviations, so SCORE_LOG2 is 7 or 8.
 - A frame is the unit of the lock timeline. The testbench raises
   CTRL.ENABLE some 25 to 50 edges after its channel starts, so the sync at
-  bit 0 is missed. The sync near bit 1,932 becomes the reference, the one
-  near bit 3,864 gives the fine event and frequency lock, and the block
-  that starts there gives phase lock 512 bits later, near bit 4,400. A
-  missed sync costs one frame through the second window (near bit 6,300),
-  and so does a first spacing with a 9T shift, which the next spacing
-  corrects. Two such losses come close to the 8,000-bit target.
+  bit 0 is missed. The first search window ends near bit 2,100 and takes
+  the sync near bit 1,932 as the reference. The tracking window around
+  the sync near bit 3,864 closes some 150 bits after it and gives the fine
+  event and frequency lock, and the block that starts there gives phase
+  lock 512 bits later, near bit 4,550, or a block later if the first block
+  still holds the pull-in. A missed sync costs one frame through the
+  second window, and so do a first spacing with a 9T shift and a first
+  search window that holds two syncs. Two such losses come close to the
+  8,000-bit target.
 - In phase lock the span of the three-crossing sync point against the
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),
@@ -799,131 +889,72 @@ with PREFILTER = 0 and the reset values above.
 Lock
 ~~~~
 
-The runs are exactly the scenarios of the testbench lock tests: channel
-seeds 100 · *s* + *i* with *s* = 3, 4, 5 (variant S, *i* = 0 to 19) and
-46, 47, 48 (variant A, *i* = 0 to 9), each at +4% and -4%, DCO_INIT or
-NCO_INIT at the nominal rate, and a channel that starts with a sync at
-channel edge 0. At 1.55 Gbit/s +4% the channel runs at 1.55 Gbit/s and
-NCO_INIT starts 4% high, as in the testbench. CTRL.ENABLE rises at the
-edge at which the testbench raised it (23 to 58 edges after channel edge
-0, read from a testbench run of each test), and the first scenario at 1.2
-and 0.8 Gbit/s keeps the DCO at code 15000 for its first 13 and 17 cycles,
-as the testbench does. The runs last 16,000 bits. Lock time is counted in
-channel bits from channel edge 0 to the point after which both flags stay
-set.
+The runs are the scenarios of the variant S testbench lock tests: channel
+seeds 100 · *s* + *i* with *s* = 3, 4, 5 and *i* = 0 to 19, each at +4%
+and -4%, DCO_INIT at the nominal rate, and a channel that starts with a
+sync at channel edge 0. CTRL.ENABLE rises at edge 36 (the testbench raises
+it 25 to 50 edges after channel edge 0). The runs last 12,000 bits. Lock
+time is counted in channel bits from channel edge 0 to the point after
+which both flags stay set. The harness is ``lock_study`` of the model
+tests, which runs outside CI.
 
 .. list-table::
    :header-rows: 1
 
-   * - Variant
-     - Rate
+   * - Rate
      - Offset
      - Both flags within 8,000 bits
      - Median
      - Slowest
-   * - S
-     - 1.6 Gbit/s
+   * - 1.6 Gbit/s
      - +4%
      - 20 of 20
-     - 4,405
-     - 6,331
-   * - S
-     - 1.6 Gbit/s
+     - 5,123
+     - 7,268
+   * - 1.6 Gbit/s
      - -4%
      - 19 of 20
-     - 4,904
-     - 8,261
-   * - S
-     - 1.2 Gbit/s
-     - +4%
-     - 18 of 20
-     - 4,912
-     - 9,285
-   * - S
-     - 1.2 Gbit/s
-     - -4%
-     - 20 of 20
-     - 4,399
-     - 5,423
-   * - S
-     - 0.8 Gbit/s
+     - 4,953
+     - 8,402
+   * - 1.2 Gbit/s
      - +4%
      - 20 of 20
-     - 4,403
-     - 6,845
-   * - S
-     - 0.8 Gbit/s
+     - 5,124
+     - 6,548
+   * - 1.2 Gbit/s
      - -4%
+     - 20 of 20
+     - 4,443
+     - 4,957
+   * - 0.8 Gbit/s
+     - +4%
      - 19 of 20
-     - 4,652
-     - 12,639
-   * - A
-     - 1.55 Gbit/s
-     - +4%
-     - 10 of 10
-     - 4,400
-     - 6,332
-   * - A
-     - 1.55 Gbit/s
+     - 5,125
+     - 10,242
+   * - 0.8 Gbit/s
      - -4%
-     - 10 of 10
-     - 4,906
-     - 5,418
-   * - A
-     - 1.2 Gbit/s
-     - +4%
-     - 10 of 10
-     - 4,401
-     - 4,912
-   * - A
-     - 1.2 Gbit/s
-     - -4%
-     - 9 of 10
-     - 4,907
-     - 14,052
-   * - A
-     - 0.8 Gbit/s
-     - +4%
-     - 10 of 10
-     - 4,398
-     - 6,332
-   * - A
-     - 0.8 Gbit/s
-     - -4%
-     - 10 of 10
-     - 4,397
-     - 6,332
+     - 20 of 20
+     - 4,954
+     - 6,930
 
-Frequency lock came at a median of 3,886 bits. The target is not met on
-every run yet. The five late runs have these causes:
+Frequency lock came at a median of 4,097 bits. The two late runs have
+these causes:
 
-- S 1.6 Gbit/s -4%, seed 312: the sync near bit 3,864 is lost and a false
-  candidate seen in the same frame takes over as the alternate, so the
-  second window is not used. Phase lock at 8,261.
-- S 1.2 Gbit/s +4%, seeds 408 and 409: the first spacing has a 9T shift.
-  An 8T run after the sync reads as long as the 9T runs, which defeats the
-  cluster rule, and the shifted reference then costs two more fine events.
-  Phase lock at 8,260 and 9,285.
-- S 0.8 Gbit/s -4%, seed 515, and A 1.2 Gbit/s -4%, seed 4705: two
-  unrelated candidates 825 and 888 eighths apart confirm each other, and
-  the fine event moves the frequency outside the window. Frequency lock
-  falls after three missed syncs, the integrator restarts, and phase lock
-  comes at 12,639 and 14,052.
+- 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs
+  8T, 9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
+  sync and keeps the maximum. The first spacing is 9T short, and the
+  corrections take two more frames.
+- 0.8 Gbit/s +4%, seed 516: the fine event is correct and phase lock is set
+  near bit 4,600, but two blocks below zero clear it under the middle gear
+  and the loop relocks at 10,242 bits. The sync detector plays no part.
 
-With the enable edge fixed at 36 instead, variant S again gives 116 of 120
-in time, with seeds 312 and 315 (a false confirmation) at -4% and 1.6
-Gbit/s, 408 at +4% and 1.2 Gbit/s, and 515 late. The same harness with the
-previous rules gave 110 of 120 in variant S and 55 of 60 in variant A,
-failing the scenarios that the testbench failed. The model target test
-runs the first five channel seeds of each test and the late scenarios
-above.
-
-With the extreme asymmetry of the channel notes (0.25 of mark length and
-0.2 of amplitude, and its mirror), two seeds at ±4% for every rate of both
-variants (48 runs, 16,000 bits, the start of the lock tests) locked within
-6,334 bits. With a 2,000-bit blank at bit 12,000, after lock, in three
-seeds at ±4% for every rate of both variants (36 runs), phase lock never
-fell, and the loops were locked 8,000 bits after the blank.
+With SYNC_MARGIN at 4 and 6 the same two runs were late, and at 2 four
+(a data pair taken for the sync). In variant A the target cases of the
+model tests (channel seeds 4600 to 4604, 4700 to 4704 and 4800 to 4804 at
+both offsets, and 4705 at -4%, 31 runs of 32,000 bits) all locked within
+8,000 bits. The full variant A study and the model studies of extreme
+asymmetry and of a blank after lock were not run again with the window
+detector. The testbench tests ``asym`` and ``blank`` pass with it.
 
 Timing error
 ~~~~~~~~~~~~
@@ -1042,6 +1073,10 @@ scenarios listed as known issues in the README.
 
 Slip detection
 ~~~~~~~~~~~~~~
+
+The runs of this section used the previous sync rules and were not run
+again with the window detector. The testbench slip tests (``slip`` and
+``va_slip``) pass with it.
 
 We stepped the channel frequency at bit 24,000 + 97 · *s* (seeds *s* = 1
 to 10), after the loop had locked and reached tracking gains. The step
