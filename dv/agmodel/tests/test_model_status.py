@@ -100,17 +100,35 @@ def test_lock_gain_rises_only_and_lock_loss_needs_enable():
 
 def test_flywheel_miss_is_flagged_per_missed_sync():
     loop = TimingLoop()
-    loop._sync_timing((144, 100), 0, 0)
-    for _ in range(482):
-        loop._sync_timing(None, loop.flock, loop.plock)
-    loop._sync_timing((144, 100), 0, 0)
-    assert loop.flock == 1
+    sync = (144, 0, 72, 72, 0)  # reference point at the start of the next word
     flags = []
-    for _ in range(512 + 483 + 483):
-        loop._sync_timing(None, loop.flock, loop.plock)
+    flocks = []
+
+    def word(pair=None):
+        loop._sync_timing(pair, 0, loop.flock, loop.plock)
         flags.append(loop.flywheel)
-    assert [i for i, flag in enumerate(flags) if flag] == [511, 511 + 483, 511 + 966]
-    assert loop.flock == 0  # the third miss loses lock, and still counts
+        flocks.append(loop.flock)
+
+    # Reference from the sync in word 500 when the search window closes
+    for n in range(513):
+        word(sync if n == 500 else None)
+    assert loop.refok == 1 and loop.flock == 0
+
+    # The next sync comes one frame (483 words) later. Its tracking window
+    # closes at the first t above W + 128 = 1152, which is t = 1184 here, 37
+    # words after the sync.
+    for n in range(513, 1021):
+        word(sync if n == 983 else None)
+    assert flocks.index(1) == 1020
+
+    # Without syncs every later window closes 483 words after the one before,
+    # and the third miss clears frequency lock and the reference
+    for n in range(1021, 3000):
+        word()
+    misses = [1020 + 483, 1020 + 2 * 483, 1020 + 3 * 483]
+    assert [n for n, flag in enumerate(flags) if flag] == misses
+    assert all(flocks[1020 : misses[2]]) and not any(flocks[misses[2] :])
+    assert loop.refok == 0
 
 
 # SNAPSHOT

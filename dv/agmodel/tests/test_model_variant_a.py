@@ -99,8 +99,8 @@ class _EventAt:
         self.count = 0
         self.original = loop._sync_timing
 
-    def __call__(self, candidate, flock_before, plock_before):
-        self.original(candidate, flock_before, plock_before)
+    def __call__(self, *args):
+        self.original(*args)
         event = self.error if self.count == self.word else None
         self.count += 1
         return event
@@ -441,7 +441,10 @@ def test_commit_marks_a_channel_word_and_stop_discards_in_flight():
 
 
 def test_status_follows_the_channel_words():
-    _, config, words = _channel_run(frames=4)
+    # Five frames, because the first search window of this channel holds two
+    # syncs and the second a data pair within SYNC_MARGIN of its sync, so
+    # the reference comes from the third
+    _, config, words = _channel_run(frames=5)
     model = StreamModel(config)
     model.start_run()
     outs = [model.push_cycles(words[i : i + 300]) for i in range(0, len(words), 300)]
