@@ -383,8 +383,10 @@ Variant A
 ---------
 
 A second binary (``tb-a-build``) builds the top with ``VARIANT`` 1 from
-``rtl/ag_prml_a.f`` and binds the checkers of ``dv/checkers`` except the
-timing recovery checker, whose properties state the DCO word of variant S.
+``rtl/ag_prml_a.f`` and binds every checker of ``dv/checkers``. The
+timing recovery checker takes ``VARIANT`` from ``ag_tr``, and in variant A
+it checks the integrator against the NCO step limits instead of the DCO
+word.
 Its tests are named ``va_*`` and run with ``make test-va_NAME`` or all at
 once with ``make test-top-a``.
 
