@@ -58,20 +58,10 @@ include dv/interp/interp.mk
 include dv/tb/tb.mk
 include syn/syn.mk
 
-# FUNCTIONAL TOP-LEVEL TESTS, the catching test of the top-level mutants
-TB_FUNC_TESTS := e2e_directed e2e_random latency backpressure commit blank asym reset \
-	apb_errors timing_rms status_counters status_snapshot status_quality status_reset \
-	adapt_commit adapt_restart
+.PHONY: mutants summary
 
-.PHONY: test-top-func mutants summary
-
-# Stops starting tests after the first failure, because one failure kills a
-# mutant.
-test-top-func:
-	$(MAKE) --no-print-directory tb-build
-	$(MAKE) --no-print-directory -j $(TB_JOBS) $(addprefix tb-run-,$(TB_FUNC_TESTS))
-
-# MUTANTS, rows of the units whose own tests pass
+# MUTANTS, rows of the units whose own tests pass. Each row builds only what
+# its own test or proof needs, and MUTANT_JOBS rows run at once.
 MUTANT_UNITS := vit cond tr eq lvl out regs apb_bridge sync rst prml interp
 
 mutants:

@@ -4,25 +4,35 @@ Every row of dv/mutants/table.tsv is a deliberate test bug: a one-line
 fault planted in a copy of the RTL to show that its catching test fails.
 The product RTL never contains them and has no switch for them.
 
-  mutants.py draw N      add N rows drawn with shuf from units not yet drawn
+  mutants.py draw N         add N rows drawn with shuf from units not yet drawn
   mutants.py draw N FILE..  add N rows drawn from new files of units already drawn
-  mutants.py run NAME..  run the rows of the named units or row ids, each on its own copy
+  mutants.py run NAME..     run the rows of the named units or row ids, each on its own copy
+  mutants.py lines          move the line number of every row to where its code now is
 """
 
 import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver", "code"]
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy\n"
     "# of the RTL, never to the product, to show that its test catches it.\n"
-    "id\tunit\tclass\tfile\tline\told\tnew\ttest\twaiver\n"
+    "# The test column names the make targets that must fail, run in order\n"
+    "# until the first failure. The waiver column holds eqy or sby where a\n"
+    "# proof shows the row equivalent, or the reason of a waiver (two at\n"
+    "# most). The code column is the line before the fault, which finds the\n"
+    "# line again after the file has moved.\n"
+    + "\t".join(FIELDS)
+    + "\n"
 )
 
 # FIXED OPERATOR LIST, first match on the line wins
@@ -54,12 +64,11 @@ SKIP = re.compile(
     r"endmodule|end|begin|else\s*$|case|endcase|default|always|assign\s+\w+\s*=\s*\w+;)"
 )
 
-# CATCHING TEST OF EACH UNIT, with the target that builds it
-UNIT_TEST = {
-    "vit": ("vit-build", "test-vit"),
-    "interp": ("interp-build", "test-interp"),
-}
-DEFAULT_TEST = ("tb-build", "test-top-func")
+# FIRST TEST OF A NEW ROW, by unit
+UNIT_TEST = {"vit": "test-vit", "interp": "test-interp"}
+DEFAULT_TEST = "test-e2e_directed"
+
+TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1200"))
 
 
 def unit_of(path):
@@ -81,7 +90,7 @@ def candidates(units, files=()):
                 if old in code:
                     kind = "control" if CONTROL.search(code) else "data"
                     rel = path.relative_to(ROOT)
-                    rows.append((unit, kind, str(rel), number, old, new))
+                    rows.append((unit, kind, str(rel), number, old, new, text.strip()))
                     break
     return rows
 
@@ -90,7 +99,12 @@ def read_table():
     if not TABLE.exists():
         return []
     lines = [l for l in TABLE.read_text().splitlines() if l and not l.startswith("#")]
-    return [(l.split("\t") + [""])[:9] for l in lines[1:]]
+    return [dict(zip(FIELDS, (l.split("\t") + [""] * len(FIELDS))[: len(FIELDS)])) for l in lines[1:]]
+
+
+def write_table(rows):
+    body = "".join("\t".join(row[f] for f in FIELDS) + "\n" for row in rows)
+    TABLE.write_text(HEADER + body)
 
 
 def shuf(lines, count, seed):
@@ -111,8 +125,8 @@ def shuf(lines, count, seed):
 
 def draw(count, names):
     table = read_table()
-    drawn_units = {row[1] for row in table}
-    drawn_files = {row[3] for row in table}
+    drawn_units = {row["unit"] for row in table}
+    drawn_files = {row["file"] for row in table}
     files = [n for n in names if n.endswith(".v") and n not in drawn_files]
     units = [u for u in names if not u.endswith(".v") and u not in drawn_units]
     pool = candidates(units, files)
@@ -121,18 +135,40 @@ def draw(count, names):
     data = [k for k in keyed if k.split("\t")[1] == "data"]
     picked = shuf(control, (count + 1) // 2, "agapanthus-control")
     picked += shuf(data, count // 2, "agapanthus-data")
-    next_id = 1 + max([int(r[0][1:]) for r in table] or [0])
-    out = TABLE.read_text() if TABLE.exists() else HEADER
+    next_id = 1 + max([int(r["id"][1:]) for r in table] or [0])
     for line in picked:
-        unit, kind, path, number, old, new = line.split("\t")
-        test = UNIT_TEST.get(unit, DEFAULT_TEST)[1]
-        out += f"M{next_id:02d}\t{unit}\t{kind}\t{path}\t{number}\t{old}\t{new}\t{test}\t\n"
+        unit, kind, path, number, old, new, code = line.split("\t")
+        values = [f"M{next_id:02d}", unit, kind, path, number, old, new]
+        values += [UNIT_TEST.get(unit, DEFAULT_TEST), "", code]
+        table.append(dict(zip(FIELDS, values)))
         next_id += 1
-    TABLE.write_text(out)
+    write_table(table)
 
 
-def apply_copy(row, dest):
-    path, number, old, new = row[3], row[4], row[5], row[6]
+def locate(row, lines):
+    """Index of the row's line: the line with its code nearest the stated number."""
+    stated = int(row["line"]) - 1
+    found = [i for i, text in enumerate(lines) if text.strip() == row["code"]]
+    if not found or row["old"] not in lines[min(found, key=lambda i: abs(i - stated))]:
+        return None
+    return min(found, key=lambda i: abs(i - stated))
+
+
+def renumber():
+    table = read_table()
+    for row in table:
+        path = ROOT / row["file"]
+        index = locate(row, path.read_text().splitlines()) if path.exists() else None
+        if index is None:
+            print(f"{row['id']}: code not found in {row['file']}, line is gone")
+        elif index + 1 != int(row["line"]):
+            print(f"{row['id']}: line {row['line']} -> {index + 1}")
+            row["line"] = str(index + 1)
+    write_table(table)
+    return 0
+
+
+def copy_tree(dest):
     if dest.exists():
         shutil.rmtree(dest)
     dest.mkdir(parents=True)
@@ -142,23 +178,47 @@ def apply_copy(row, dest):
             shutil.copytree(src, dest / item, ignore=shutil.ignore_patterns("__pycache__"))
         elif src.exists():
             shutil.copy2(src, dest / item)
-    target = dest / path
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    if old not in lines[index]:
-        return False
-    lines[index] = lines[index].replace(old, new, 1)
-    target.write_text("".join(lines))
-    return True
+
+
+def mutate(row, source):
+    """The text of the file with the fault applied, or None when the line is gone."""
+    lines = source.read_text().splitlines(keepends=True)
+    index = locate(row, lines)
+    if index is None:
+        return None
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    return "".join(lines)
+
+
+def run_logged(command, cwd, log):
+    """Runs one command in its own process group. Returns its exit code, 124 on time-out."""
+    with open(log, "a") as out:
+        out.write(f"$ {' '.join(command)}\n")
+        out.flush()
+        process = subprocess.Popen(
+            command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        try:
+            return process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return 124
 
 
 EQY_CONFIG = """[gold]
 read_slang -I {include} {gold} --top {module}
 prep -top {module}
+opt_clean -purge
 
 [gate]
 read_slang -I {include} {gate} --top {module}
 prep -top {module}
+opt_clean -purge
+
+[strategy sat]
+use sat
+depth 5
 
 [strategy sby]
 use sby
@@ -167,91 +227,122 @@ engine smtbmc bitwuzla
 """
 
 
-def prove_row(row, dest):
-    """Proves the mutated unit equivalent to the original with eqy."""
-    ident, path = row[0], row[3]
-    module = Path(path).stem
+def prove_eqy(row, dest, log):
+    """Proves the module that holds the row equivalent to its mutant with eqy.
+
+    Unused nets, the loop variables among them, are purged first, because a
+    loop that runs one step further leaves its variable one higher.
+    """
+    module = Path(row["file"]).stem
     work = dest / "eqy"
     work.mkdir(parents=True, exist_ok=True)
-    config = work / f"{ident}.eqy"
+    sources = [l for l in (ROOT / "rtl" / "ag_prml_a.f").read_text().split() if l.endswith(".v")]
+    config = work / f"{row['id']}.eqy"
     config.write_text(
         EQY_CONFIG.format(
             include=ROOT / "rtl" / "include",
-            gold=ROOT / path,
-            gate=dest / path,
+            gold=" ".join(str(ROOT / f) for f in sources),
+            gate=" ".join(str(dest / f) for f in sources),
             module=module,
         )
     )
-    result = subprocess.run(
-        ["timeout", "1200", "eqy", "-f", config.name],
-        cwd=work,
-        capture_output=True,
-        text=True,
-    )
-    (dest / "mutant.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
-        return ident, "eqy", "proved equivalent", True
-    return ident, "eqy", "equivalence not proved", False
+    code = run_logged(["eqy", "-j", "1", "-f", config.name], work, log)
+    return code == 0 and "Successfully proved designs equivalent" in log.read_text()
+
+
+def prove_sby(row, dest, text, log):
+    """Runs the miter of formal/mutants on the unit and its mutant, renamed."""
+    module = Path(row["file"]).stem
+    work = dest / "formal" / "mutants"
+    config = work / f"{module}.sby"
+    if not config.exists():
+        log.write_text(f"no miter {config.relative_to(dest)}\n")
+        return False
+    renamed = re.sub(rf"^module {module}\b", f"module {module}_mutant", text, count=1, flags=re.M)
+    (work / f"{module}_mutant.v").write_text(renamed)
+    code = run_logged(["sby", "-f", config.name, "--prefix", str(dest / "sby")], work, log)
+    return code == 0 and "DONE (PASS" in log.read_text()
+
+
+def build_target(test):
+    name = test.removeprefix("test-")
+    if name.startswith("vit"):
+        return "vit-build", test
+    if name.startswith("interp"):
+        return "interp-build", test
+    if name.startswith("va_"):
+        return "tb-a-build", f"tb-run-{name}"
+    if name == "fe_equal":
+        return "tb-fe-build", f"tb-run-{name}"
+    return "tb-build", f"tb-run-{name}"
 
 
 def run_row(row):
-    ident, test = row[0], row[7]
+    ident, waiver = row["id"], row["waiver"]
     dest = ROOT / "build" / "mutants" / ident
-    if not apply_copy(row, dest):
-        return ident, test, "line changed, row must be redrawn", False
-    if row[8] == "eqy":
-        return prove_row(row, dest)
-    build = {t: b for b, t in UNIT_TEST.values()}.get(test, DEFAULT_TEST[0])
-    env = dict(os.environ, BUILD="build")
-    steps = []
-    for target in (build, test):
-        steps.append(
-            subprocess.run(
-                ["timeout", "1200", "make", "-C", str(dest), target, "BUILD=build", "TB_JOBS=3"],
-                capture_output=True,
-                text=True,
-                env=env,
-            )
-        )
-        if steps[-1].returncode != 0:
-            break
-    log = "".join(step.stdout + step.stderr for step in steps)
-    (dest / "mutant.log").write_text(log)
-    if steps[0].returncode != 0:
-        return ident, test, "does not build, not a kill", False
-    if steps[-1].returncode == 124:
-        return ident, test, "wall-clock time-out, not a kill", False
-    if steps[-1].returncode != 0:
-        return ident, test, "killed", True
-    return ident, test, "SURVIVED", False
+    copy_tree(dest)
+    log = dest / "mutant.log"
+    log.write_text("")
+    text = mutate(row, ROOT / row["file"])
+    if text is None:
+        return ident, row["test"], "line is gone, the row leaves the table", False
+    if waiver == "sby":
+        proved = prove_sby(row, dest, text, log)
+        return ident, "sby", "proved equivalent" if proved else "equivalence not proved", proved
+
+    (dest / row["file"]).write_text(text)
+    if waiver == "eqy":
+        proved = prove_eqy(row, dest, log)
+        return ident, "eqy", "proved equivalent" if proved else "equivalence not proved", proved
+
+    # The first failing test kills the row, so later tests are not run.
+    make = ["make", "--no-print-directory", "BUILD=build", "TB_TIMEOUT=100000"]
+    for test in row["test"].split(","):
+        build, target = build_target(test)
+        code = run_logged(make + [build], dest, log)
+        if code == 124:
+            return ident, test, "build time-out, not a kill", False
+        if code != 0:
+            return ident, test, "does not build, not a kill", False
+        code = run_logged(make + [target], dest, log)
+        if code == 124:
+            return ident, test, "wall-clock time-out, not a kill", False
+        if code != 0:
+            return ident, test, "killed", True
+    return ident, row["test"], "SURVIVED", False
 
 
 def run(units):
-    table = [r for r in read_table() if r[1] in units or r[0] in units]
+    table = [r for r in read_table() if r["unit"] in units or r["id"] in units]
     if not table:
         print("no mutant rows for", " ".join(units))
         return 1
-    workers = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 3)))
+    workers = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(run_row, table))
-    waivers = {row[0]: row[8] for row in table if row[8] and row[8] != "eqy"}
-    killed = waived = 0
+    waivers = {r["id"]: r["waiver"] for r in read_table() if r["waiver"] not in ("", "eqy", "sby")}
+    passed = 0
     for ident, test, verdict, kill in results:
         if not kill and ident in waivers and verdict == "SURVIVED":
             verdict += f" (waived: {waivers[ident]})"
-            waived += 1
+            kill = True
         print(f"{ident} {test}: {verdict}")
-        killed += kill
-    failed = len(table) - killed - waived
-    print(f"mutants: {killed + waived} passed, {failed} failed")
+        passed += kill
+    print(f"mutants: {passed} passed, {len(table) - passed} failed, {time.time() - start:.0f} s")
     if len(waivers) > 2:
         print("more than two waivers in the table")
         return 1
-    return 0 if failed == 0 else 1
+    return 0 if passed == len(table) else 1
 
 
 if __name__ == "__main__":
-    if len(sys.argv) < 3 or sys.argv[1] not in ("draw", "run"):
+    if len(sys.argv) < 2 or sys.argv[1] not in ("draw", "run", "lines"):
+        print(__doc__)
+        sys.exit(2)
+    if sys.argv[1] == "lines":
+        sys.exit(renumber())
+    if len(sys.argv) < 3:
         print(__doc__)
         sys.exit(2)
     if sys.argv[1] == "draw":

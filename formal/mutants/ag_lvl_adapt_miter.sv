@@ -1,0 +1,95 @@
+// Level adaptation against its copy with one changed reset value, outputs and state compared.
+module ag_lvl_adapt_miter (
+    clk,
+    regs_enable,
+    cond_valid_s3,
+    cond_marker_s3,
+    eq_valid_s4,
+    eq_word_s4,
+    regs_level,
+    regs_adapt,
+    regs_commit_mask,
+    vit_valid,
+    vit_bits,
+    vit_defect
+);
+
+  `include "ag_defs.vh"
+  `include "ag_regmap.vh"
+
+  localparam integer FIFO_DEPTH = 1 << AG_BUNDLE_FIFO_AW;
+
+  input wire clk;
+  input wire regs_enable;
+  input wire cond_valid_s3;
+  input wire cond_marker_s3;
+  input wire eq_valid_s4;
+  input wire [AG_YWORD_W-1:0] eq_word_s4;
+  input wire [AG_LVL_BUS_W-1:0] regs_level;
+  input wire [AG_ADAPT_W-1:0] regs_adapt;
+  input wire [AG_NGRP-1:0] regs_commit_mask;
+  input wire vit_valid;
+  input wire [AG_NLANE-1:0] vit_bits;
+  input wire vit_defect;
+
+  // RESET AND ENABLE SEQUENCE
+  `include "ag_mutant_sequence.vh"
+
+  // UNIT AND MUTANT
+  wire [AG_LVL_BUS_W-1:0] gold_lvl_levels;
+  wire [AG_LVL_BUS_W-1:0] gate_lvl_levels;
+
+  ag_lvl_adapt u_gold (
+      .*,
+      .rst_n(mutant_rst_n),
+      .regs_enable(mutant_enable),
+      .lvl_levels(gold_lvl_levels)
+  );
+
+  ag_lvl_adapt_mutant u_gate (
+      .*,
+      .rst_n(mutant_rst_n),
+      .regs_enable(mutant_enable),
+      .lvl_levels(gate_lvl_levels)
+  );
+
+  // EQUAL STATE
+  integer entry;
+
+  always @* begin
+    `AG_MUTANT_SAME(lvl_valid_q)
+    `AG_MUTANT_SAME(lvl_marker_q)
+    `AG_MUTANT_SAME(lvl_run_words_q)
+    `AG_MUTANT_SAME(lvl_prev_bits_q)
+    `AG_MUTANT_SAME(lvl_yline_q)
+    `AG_MUTANT_SAME(lvl_gain_q)
+    `AG_MUTANT_SAME(lvl_level_en_q)
+    `AG_MUTANT_SAME(lvl_y_s2)
+    `AG_MUTANT_SAME(lvl_hot_s2)
+    `AG_MUTANT_SAME(lvl_gain_s2)
+    `AG_MUTANT_SAME(lvl_level_en_s2)
+    `AG_MUTANT_SAME(lvl_defect_s2)
+    `AG_MUTANT_SAME(lvl_high_s3)
+    `AG_MUTANT_SAME(lvl_low_s3)
+    `AG_MUTANT_SAME(lvl_part_s3)
+    `AG_MUTANT_SAME(lvl_share_s3)
+    `AG_MUTANT_SAME(lvl_hot_s3)
+    `AG_MUTANT_SAME(lvl_gain_s3)
+    `AG_MUTANT_SAME(lvl_level_en_s3)
+    `AG_MUTANT_SAME(lvl_defect_s3)
+    `AG_MUTANT_SAME(lvl_acc_q)
+    `AG_MUTANT_SAME(u_fifo.fifo_read_q)
+    `AG_MUTANT_SAME(u_fifo.fifo_write_q)
+    `AG_MUTANT_SAME(u_fifo.fifo_count_q)
+    for (entry = 0; entry < FIFO_DEPTH; entry = entry + 1) begin
+      `AG_MUTANT_SAME(u_fifo.fifo_data_q[entry])
+    end
+    `AG_MUTANT_AFTER(1, lvl_load_words_q)
+  end
+
+  // EQUAL OUTPUTS
+  always @* begin
+    assert (gold_lvl_levels == gate_lvl_levels);
+  end
+
+endmodule

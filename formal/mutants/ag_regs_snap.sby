@@ -1,0 +1,28 @@
+[tasks]
+reset
+run
+
+[options]
+reset: mode bmc
+reset: depth 3
+run: mode prove
+run: depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+reset: read_slang -I . ag_regs_snap.v ag_regs_snap_mutant.v ag_regs_snap_miter.sv --top ag_regs_snap_miter
+run: read_slang -I . -D AG_MUTANT_RUN ag_regs_snap.v ag_regs_snap_mutant.v ag_regs_snap_miter.sv --top ag_regs_snap_miter
+prep -top ag_regs_snap_miter
+memory_map -rom-only
+techmap t:$shiftx
+setundef -zero
+
+[files]
+../../rtl/ag_regs_snap.v
+ag_regs_snap_mutant.v
+ag_regs_snap_miter.sv
+ag_mutant_sequence.vh
+../../rtl/include/ag_defs.vh
+../../rtl/include/ag_regmap.vh
