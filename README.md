@@ -144,7 +144,7 @@ the build, and the test runner reads this list.
 - `test-model-targets` The bit-exact model misses the lock target in 4 of 35 variant S cases (seeds 312, 315, 408, 515) and 6 of 31 variant A cases (seed 4705 on lock time, 5 runs on RMS timing error between 3.1% and 3.5% of T over the tail of the lock run, which come from the variant A tracking gains). Over the last 16,000 samples of 48,000-bit runs the timing notes measure at most 3.2%, and `test-va_timing_rms` passes.
 - `test-adapt_asym` With extreme asymmetry the adapted levels follow the channel and beat the fixed levels (268 against 342 and 214 against 286 errors), but the test asks for half the errors and gets 0.78x and 0.75x.
 - In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
-- `mutants` Survivors: M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
+- `mutants` M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker) survive `test-e2e_directed`. Every other row is killed by the one test it names, proved equivalent or waived (M24).
 - Area is far over the budget: 132,820 cells in variant S and 143,947 in variant A against about 65,000. The adaptation added about 37,000 cells in `ag_eq` and 14,000 in `ag_lvl`, mostly delay lines of conditioned and equalized words that the gaps of variant A require. The bundle FIFO and the equalized-word delay line are kept twice, once in `ag_eq` and once in `ag_lvl`.
 - A false confirmation of the first spacing (two data candidates within the window) still costs a restart of the frequency, about 8,000 bits. The dev check on the two 9T lengths cannot separate an 8T-8T data pair from the sync at the offsets of the capture range.
 - The coarse 9T frequency error is not applied to the loop, since its spread at 20 dB (about 3.7%) is close to the 4% offset. Acquisition uses the sync spacing alone.
