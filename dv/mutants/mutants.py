@@ -26,11 +26,12 @@ FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver",
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy\n"
     "# of the RTL, never to the product, to show that its test catches it.\n"
-    "# The test column names the make targets that must fail, run in order\n"
-    "# until the first failure. The waiver column holds eqy or sby where a\n"
-    "# proof shows the row equivalent, or the reason of a waiver (two at\n"
-    "# most). The code column is the line before the fault, which finds the\n"
-    "# line again after the file has moved.\n"
+    "# The test column names the make target that must fail, or several,\n"
+    "# run in order until the first failure, and - where a proof stands in.\n"
+    "# The waiver column holds eqy or sby where a proof shows the row\n"
+    "# equivalent, or the reason of a waiver (two at most). The code column\n"
+    "# is the line before the fault, which finds the line again after the\n"
+    "# file has moved.\n"
     + "\t".join(FIELDS)
     + "\n"
 )
@@ -149,9 +150,10 @@ def locate(row, lines):
     """Index of the row's line: the line with its code nearest the stated number."""
     stated = int(row["line"]) - 1
     found = [i for i, text in enumerate(lines) if text.strip() == row["code"]]
-    if not found or row["old"] not in lines[min(found, key=lambda i: abs(i - stated))]:
+    if not found:
         return None
-    return min(found, key=lambda i: abs(i - stated))
+    index = min(found, key=lambda i: abs(i - stated))
+    return index if row["old"] in lines[index] else None
 
 
 def renumber():
@@ -236,7 +238,8 @@ def prove_eqy(row, dest, log):
     module = Path(row["file"]).stem
     work = dest / "eqy"
     work.mkdir(parents=True, exist_ok=True)
-    sources = [l for l in (ROOT / "rtl" / "ag_prml_a.f").read_text().split() if l.endswith(".v")]
+    file_list = (ROOT / "rtl" / "ag_prml_a.f").read_text().split()
+    sources = [entry for entry in file_list if entry.endswith(".v")]
     config = work / f"{row['id']}.eqy"
     config.write_text(
         EQY_CONFIG.format(
