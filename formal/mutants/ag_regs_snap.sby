@@ -3,6 +3,7 @@ reset
 run
 
 [options]
+# The reset task is a BMC from the reset, the run task a 1-induction.
 reset: mode bmc
 reset: depth 3
 run: mode prove
@@ -15,7 +16,10 @@ smtbmc bitwuzla
 reset: read_slang -I . ag_regs_snap.v ag_regs_snap_mutant.v ag_regs_snap_miter.sv --top ag_regs_snap_miter
 run: read_slang -I . -D AG_MUTANT_RUN ag_regs_snap.v ag_regs_snap_mutant.v ag_regs_snap_miter.sv --top ag_regs_snap_miter
 prep -top ag_regs_snap_miter
+# Case tables become logic, so that the induction cannot choose their contents.
 memory_map -rom-only
+# An out-of-range select and any other undefined bit read as zero in both
+# copies alike.
 techmap t:$shiftx
 setundef -zero
 
