@@ -534,7 +534,7 @@ and ignore writes. Classes:
      - LOOP_GAIN
      - shadow
      - RW
-     - 0xCA8743
+     - 0xCA9743
      - [3:0] KP_ACQ, [7:4] KI_ACQ, [11:8] KP_TRK, [15:12] KI_TRK,
        [19:16] DC, [23:20] ASYM, each a right shift. Group 2.
    * - 0x284
@@ -670,6 +670,16 @@ Where requests meet:
      - The bit is set. The event wins.
    * - Counter at its maximum
      - Stays there until cleared.
+
+The core performs two accesses that come through the bridge at least
+seven ``clk`` edges apart, because each one needs the full request and
+acknowledge round trip. In variant S a snapshot completes four edges after
+the edge of its TAKE. A TAKE while BUSY, a disable while BUSY and a
+snapshot of the marked word of a commit (which needs the TAKE four edges
+after the COMMIT) therefore cannot arise through APB in variant S. The
+outcomes above hold all the same, and ``make formal-regs`` proves them on
+``ag_regs`` with any timing of the data path, together with the spacing
+of accesses.
 
 Resets
 ------

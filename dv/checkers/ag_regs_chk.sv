@@ -59,6 +59,7 @@ module ag_regs_chk (
     input logic [ 31:0] qual_sum,
     input logic [ 31:0] qual_count,
     input logic         snap_take,
+    input logic         snap_ctrl_write,
     input logic         snap_busy,
     input logic         snap_valid,
     input logic [  7:0] snap_seq,
@@ -67,6 +68,8 @@ module ag_regs_chk (
     input logic [540:0] snap_copy,
     input logic [540:0] snap_source
 );
+
+  `include "ag_regmap.vh"
 
   localparam int IRQ_LOCK_GAIN = 0;
   localparam int IRQ_DEFECT_START = 1;
@@ -454,6 +457,50 @@ module ag_regs_chk (
   assert property (@(posedge clk) disable iff (!active)
       snap_busy && regs_enable_fall |-> !snap_done ##1 !snap_busy);
 
+  // SNAPSHOT COLLISIONS
+  // The same properties are proved on ag_regs by formal-regs.
+  localparam int MinSpacing = 7;  // clk edges between two performed accesses
+  logic       take_in_busy;
+  logic       abandon;
+  logic [3:0] since_access_q;
+
+  assign take_in_busy = regs_access && snap_ctrl_write && snap_busy;
+  assign abandon = snap_busy && regs_enable_fall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_access_q <= '1;
+    else if (regs_access) since_access_q <= '0;
+    else if (since_access_q != '1) since_access_q <= since_access_q + 4'd1;
+  end
+
+  ap_take_in_busy_refused :
+  assert property (@(posedge clk) disable iff (!active) take_in_busy |-> regs_error && !snap_take);
+
+  ap_take_in_busy_error :
+  assert property (@(posedge clk) disable iff (!active) take_in_busy |=> regs_err);
+
+  ap_abandon_clears_busy :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> !snap_busy);
+
+  ap_abandon_keeps_copy :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> snap_copy == $past(snap_copy));
+
+  ap_abandon_keeps_status :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> snap_valid == $past(
+      snap_valid
+  ) && snap_seq == $past(
+      snap_seq
+  ));
+
+  ap_abandon_no_interrupt :
+  assert property (@(posedge clk) disable iff (!active) abandon |=> status_int[IRQ_SNAP] == $past(
+      status_int[IRQ_SNAP]
+  ));
+
+  ap_access_spacing :
+  assert property (@(posedge clk) disable iff (!active)
+      regs_access |-> since_access_q >= 4'(MinSpacing - 1));
+
   // COVER
   cp_commit_enabled :
   cover property (@(posedge clk) disable iff (!active) $fell(regs_pending) && regs_enable);
@@ -475,5 +522,91 @@ module ag_regs_chk (
 
   cp_lock_loss :
   cover property (@(posedge clk) disable iff (!active) $rose(status_int[IRQ_LOCK_LOSS]));
+
+  // TEST PLAN COVER POINTS
+  localparam int CNT_SYNC_MISS = 3;
+  localparam int CNT_LOCK_LOSS = 4;
+
+  logic [NCNT-1:0] count_full;
+
+  for (genvar i = 0; i < NCNT; i++) begin : g_full
+    assign count_full[i] = &status_cnt[i*32+:32];
+  end
+
+  commit_under_traffic :
+  cover property (@(posedge clk) disable iff (!active) regs_commit_wr && regs_enable);
+
+  commit_refused_while_pending :
+  cover property (@(posedge clk) disable iff (!active)
+      regs_access && apb_write && apb_addr == AG_REG_COMMIT && regs_error && regs_pending);
+
+  irq_bit_0 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[0]));
+
+  irq_bit_1 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[1]));
+
+  irq_bit_2 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[2]));
+
+  irq_bit_3 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[3]));
+
+  irq_bit_4 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[4]));
+
+  irq_bit_5 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[5]));
+
+  irq_bit_6 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[6]));
+
+  irq_bit_7 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[7]));
+
+  irq_bit_8 :
+  cover property (@(posedge clk) disable iff (!active) $rose(status_int[8]));
+
+  sync_miss_counted :
+  cover property (@(posedge clk) disable iff (!active) status_count_event[CNT_SYNC_MISS]);
+
+  lock_loss_counted :
+  cover property (@(posedge clk) disable iff (!active) status_count_event[CNT_LOCK_LOSS]);
+
+  no_lock_loss_at_disable :
+  cover property (@(posedge clk) disable iff (!active) regs_enable_fall && tr_phase_lock);
+
+  defect_end_at_disable :
+  cover property (@(posedge clk) disable iff (!active) regs_enable_fall && cond_defect);
+
+  count_at_maximum :
+  cover property (@(posedge clk) disable iff (!active) |(status_count_event & count_full));
+
+  clear_during_increments :
+  cover property (@(posedge clk) disable iff (!active) |(status_count_event & status_count_clear));
+
+  write_during_increments :
+  cover property (@(posedge clk) disable iff (!active) |(status_count_event & status_count_wr));
+
+  lock_words_set :
+  cover property (@(posedge clk) disable iff (!active) regs_lock_words != $past(
+      regs_lock_words
+  ) && regs_lock_words != 32'd0);
+
+  snapshot_idle :
+  cover property (@(posedge clk) disable iff (!active) snap_take && !regs_enable);
+
+  snapshot_locked :
+  cover property (@(posedge clk) disable iff (!active) snap_replace_run && tr_phase_lock);
+
+  snapshot_lock_words :
+  cover property (@(posedge clk) disable iff (!active)
+      snap_replace_run && regs_lock_words != 32'd0);
+
+  snapshot_in_defect :
+  cover property (@(posedge clk) disable iff (!active) snap_replace_run && cond_defect);
+
+  quality_over_defect :
+  cover property (@(posedge clk) disable iff (!active) qual_done && cond_defect);
 
 endmodule

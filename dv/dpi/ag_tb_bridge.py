@@ -39,11 +39,12 @@ def _module(name):
 def chan_write(args, base):
     """seed, rate (Mbit/s), ppm, frames, SNR (mdB), mark and amplitude
     asymmetry (ppm), blank start and length (bits), then optionally the
-    first bit and the size (ppm) of a frequency step and the channel start
-    before edge 0 (fs). Writes the channel files at base and returns the
-    channel handle."""
+    first bit and the size (ppm) of a frequency step, the channel start
+    before edge 0 (fs) and the 8T-8T pairs of the channel notes. Writes the
+    channel files at base and returns the channel handle."""
     seed, rate_mbps, ppm, frames, snr_mdb, mark_ppm, amp_ppm, blank_start, blank_length = args[:9]
     step_bit, step_ppm, start_fs = (list(args[9:12]) + [0, 0, 0])[:3]
+    pairs = [int(p) for p in args[12:]]
     channel = _module("channel")
     defects = []
     if blank_length > 0:
@@ -60,6 +61,7 @@ def chan_write(args, base):
         step_ppm=step_ppm,
         start_fs=start_fs,
         defects=defects,
+        pairs=pairs,
     )
     chan = channel.Channel(config)
     folder, name = base.rsplit("/", 1)
@@ -287,13 +289,32 @@ def model_status(args, text=""):
     SNAP_NAMES, or 0. text "counters": handle, run; returns 1 and the
     counters in CNT_CLEAR bit order. text "trace": handle, run, first edge, last edge
     (edge e captures word e); returns the row count and per edge the values
-    of TRACE_FIELDS."""
+    of TRACE_FIELDS. In variant A edge e of the testbench captures ADC word
+    e, which is edge e + 1 of the model. text "input_word": handle, run,
+    edge; returns 1 and the first word at the equalizer input in a cycle
+    after that edge, or 0 if the model has not captured it yet. text
+    "input_edge": handle, run, word; returns 1 and the edge after which that
+    word is at the equalizer input, or 0."""
     handle, run = args[:2]
     predictor = _objects[handle]
     model = predictor.model
     stream = _module("stream")
+    variant_a = model.variant == _module("constants").VARIANT_A
+    shift = 1 if variant_a else 0
     if run != predictor.run:
         return [0]
+    if text == "input_word":
+        if not variant_a:
+            return [1, args[2] - stream.OFFSET_SNAP]
+        edges = model.word_edge + stream.OFFSET_SNAP
+        word = int(np.searchsorted(edges, args[2] + shift, side="left"))
+        return [1, word] if word < edges.size else [0]
+    if text == "input_edge":
+        if not variant_a:
+            return [1, args[2] + stream.OFFSET_SNAP]
+        if args[2] < 0 or args[2] >= model.word_edge.size:
+            return [0]
+        return [1, int(model.word_edge[args[2]]) + stream.OFFSET_SNAP - shift]
     if text == "snapshot":
         copy = model.snapshot_at(args[2])
         if copy is None:
@@ -304,7 +325,7 @@ def model_status(args, text=""):
     if text == "trace":
         rows = []
         for edge in range(args[2], args[3] + 1):
-            state = model.state_at(edge)
+            state = model.state_at(edge + shift)
             if state is None:
                 break
             rows.append([int(state[name]) for name in stream.TRACE_FIELDS])

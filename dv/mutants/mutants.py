@@ -147,12 +147,17 @@ def draw(count, names):
 
 
 def locate(row, lines):
-    """Index of the row's line: the line with its code nearest the stated number."""
+    """Index of the row's line: the stated line if it still holds the code, else
+    the only line that does. None when the code is gone, or when it moved and
+    several lines hold it, where the row must be renumbered by hand."""
     stated = int(row["line"]) - 1
     found = [i for i, text in enumerate(lines) if text.strip() == row["code"]]
-    if not found:
+    if stated in found:
+        index = stated
+    elif len(found) == 1:
+        index = found[0]
+    else:
         return None
-    index = min(found, key=lambda i: abs(i - stated))
     return index if row["old"] in lines[index] else None
 
 
@@ -162,7 +167,7 @@ def renumber():
         path = ROOT / row["file"]
         index = locate(row, path.read_text().splitlines()) if path.exists() else None
         if index is None:
-            print(f"{row['id']}: code not found in {row['file']}, line is gone")
+            print(f"{row['id']}: code gone from {row['file']} or moved to several lines")
         elif index + 1 != int(row["line"]):
             print(f"{row['id']}: line {row['line']} -> {index + 1}")
             row["line"] = str(index + 1)
@@ -288,7 +293,7 @@ def run_row(row):
     log.write_text("")
     text = mutate(row, ROOT / row["file"])
     if text is None:
-        return ident, row["test"], "line is gone, the row leaves the table", False
+        return ident, row["test"], "code gone or moved to several lines, see mutants.py lines", False
     if waiver == "sby":
         proved = prove_sby(row, dest, text, log)
         return ident, "sby", "proved equivalent" if proved else "equivalence not proved", proved

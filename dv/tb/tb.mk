@@ -46,13 +46,17 @@ TB_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
+	lock_random_start lock_asym lock_after_blank \
 	timing_rms latency backpressure commit blank asym reset apb_errors \
 	adapt_asym adapt_commit adapt_restart \
-	status_counters status_snapshot status_quality status_reset
+	status_counters status_snapshot status_quality status_reset \
+	cov_slip cov_config cov_commit_groups cov_loop_gains
 
 # Variant A tests run on their own binary.
 TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
-	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset
+	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset \
+	va_status_counters va_status_snapshot va_status_quality va_status_reset cov_va_slow \
+	va_lock_random_start va_lock_asym va_lock_after_blank
 
 .PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
 	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
@@ -108,6 +112,9 @@ TB_SEED_reset := 13
 TB_SEED_apb_errors := 14
 TB_SEED_slip := 15
 TB_SEED_lock_lost_sync := 16
+TB_SEED_lock_random_start := 17
+TB_SEED_lock_asym := 18
+TB_SEED_lock_after_blank := 19
 TB_SEED_adapt_asym := 21
 TB_SEED_adapt_commit := 22
 TB_SEED_adapt_restart := 23
@@ -115,6 +122,10 @@ TB_SEED_status_counters := 31
 TB_SEED_status_snapshot := 32
 TB_SEED_status_quality := 33
 TB_SEED_status_reset := 34
+TB_SEED_cov_slip := 15
+TB_SEED_cov_config := 61
+TB_SEED_cov_commit_groups := 62
+TB_SEED_cov_loop_gains := 64
 
 TB_SEED_va_fe_equal := 41
 TB_SEED_va_e2e_800 := 42
@@ -131,6 +142,14 @@ TB_SEED_va_reset := 52
 TB_SEED_va_dco_hold := 53
 TB_SEED_va_slip := 54
 TB_SEED_va_lock_lost_sync := 55
+TB_SEED_va_status_counters := 56
+TB_SEED_va_status_snapshot := 57
+TB_SEED_va_status_quality := 58
+TB_SEED_va_status_reset := 59
+TB_SEED_cov_va_slow := 63
+TB_SEED_va_lock_random_start := 56
+TB_SEED_va_lock_asym := 57
+TB_SEED_va_lock_after_blank := 58
 
 TB_JOBS ?= 2
 
@@ -207,20 +226,25 @@ $(addprefix ber-job-,$(BER_IDS)): ber-job-%:
 		+BER_OUT=$(BER_DIR)/job$*.txt > $(BER_DIR)/job$*.log 2>&1
 
 # BER of variant A at one channel rate, in parallel jobs as for ber. Every
-# beat is also compared with the bit-exact model.
+# beat is also compared with the bit-exact model. ber-a runs at the top
+# rate, ber-a-800 and ber-a-1200 at the lower rates.
 BER_A_JOBS ?= 4
 BER_A_BITS ?= 250000
 BER_A_RATE ?= 1550
-BER_A_DIR = $(BUILD)/ber_a
+BER_A_NAME = $(if $(filter 1550,$(BER_A_RATE)),ber-a,ber-a-$(BER_A_RATE))
+BER_A_DIR = $(BUILD)/$(BER_A_NAME)
 BER_A_IDS := $(shell seq 1 $(BER_A_JOBS))
 
-.PHONY: ber-a-jobs $(addprefix ber-a-job-,$(BER_A_IDS))
+.PHONY: ber-a-800 ber-a-1200 ber-a-jobs $(addprefix ber-a-job-,$(BER_A_IDS))
 
 ber-a:
 	$(MAKE) --no-print-directory tb-a-build
 	rm -rf $(BER_A_DIR) && mkdir -p $(BER_A_DIR)
 	$(MAKE) --no-print-directory -j $(BER_A_JOBS) -k ber-a-jobs || true
-	dv/run_test.sh ber-a $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_A_DIR) $(BER_A_JOBS) a
+	dv/run_test.sh $(BER_A_NAME) $(PYTHON) dv/tb/ag_ber_verdict.py $(BER_A_DIR) $(BER_A_JOBS) a
+
+ber-a-800 ber-a-1200: ber-a-%:
+	$(MAKE) --no-print-directory ber-a BER_A_RATE=$*
 
 ber-a-jobs: $(addprefix ber-a-job-,$(BER_A_IDS))
 

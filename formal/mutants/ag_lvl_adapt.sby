@@ -13,8 +13,8 @@ run: depth 1
 smtbmc bitwuzla
 
 [script]
-reset: read_slang -I . ag_lvl_adapt.v ag_bundle_fifo.v ag_lvl_adapt_mutant.v ag_lvl_adapt_miter.sv --top ag_lvl_adapt_miter
-run: read_slang -I . -D AG_MUTANT_RUN ag_lvl_adapt.v ag_bundle_fifo.v ag_lvl_adapt_mutant.v ag_lvl_adapt_miter.sv --top ag_lvl_adapt_miter
+reset: read_slang -I . ag_lvl_adapt.v ag_lvl_adapt_mutant.v ag_lvl_adapt_miter.sv --top ag_lvl_adapt_miter
+run: read_slang -I . -D AG_MUTANT_RUN ag_lvl_adapt.v ag_lvl_adapt_mutant.v ag_lvl_adapt_miter.sv --top ag_lvl_adapt_miter
 prep -top ag_lvl_adapt_miter
 # Case tables become logic, so that the induction cannot choose their contents.
 memory_map -rom-only
@@ -25,7 +25,6 @@ setundef -zero
 
 [files]
 ../../rtl/ag_lvl_adapt.v
-../../rtl/ag_bundle_fifo.v
 ag_lvl_adapt_mutant.v
 ag_lvl_adapt_miter.sv
 ag_mutant_sequence.vh
