@@ -144,7 +144,7 @@ the build, and the test runner reads this list.
 - `test-cov_slip` Seed 1501 with the -1% step relocks 8,224 bits after PHASE_LOCK falls, past the bound of 8,000 bits, while the same scenario inside `slip` relocks within the bound. The relock of this seed sits at the bound and moves with the enable edge of the run. The test was added so that a passing run reaches the slip detection, so the cover point `cp_slip` of `ag_tr_chk` stays unreached.
 - `coverage` The cover point `cp_slip` of `ag_tr_chk` is never reached by a passing run. Only `slip`, `cov_slip` and the lock tests of variant S reach the slip detection, and they fail as listed here, and a failed run writes no coverage data. The line and branch figures meet the target.
 - In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
-- `mutants` Survivors: M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
+- `mutants` M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker) survive `test-e2e_directed`. Every other row is killed by the one test it names, proved equivalent or waived (M24).
 - Area is far over the budget: 130,843 cells in variant S and 142,090 in variant A against about 65,000 (`make synth`, `make synth-a`). The delay lines of conditioned and equalized words and the bundle FIFO are now kept once, in `ag_eq`, and read by the filter and both loops. This took `ag_lvl` from 16,214 to 13,069 cells and left `ag_eq` at 64,335, of which 4,187 are registers. The rest of `ag_eq` is the filter (about 27,000 cells alone) and the arithmetic of the LMS.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
