@@ -49,6 +49,8 @@ module ag_tr_sync (
   localparam integer WAIT_W = 2;
   localparam [DIST_W-1:0] DIST_MAX = 15'd32767;
   localparam [DIST_W-1:0] DIST_STEP = 15'd32;
+  localparam [DIST_W-1:0] PAIR_GAP_LO = 15'd14432;  // two syncs one frame apart, 15456 - 1024
+  localparam [DIST_W-1:0] PAIR_GAP_HI = 15'd16480;  // 15456 + 1024
   localparam [WORDS_W-1:0] SEARCH_WORDS = AG_TR_SEARCH_WORDS;
   localparam signed [TIME_W-1:0] WORD_EIGHTHS = 16'sd32;
   localparam signed [TIME_W-1:0] FRAME_LESS_WORD = 16'sd15424;  // 15456 - 32
@@ -121,6 +123,8 @@ module ag_tr_sync (
   reg                       tr_bnarrow_q;
   reg                       tr_blast_q;  // the best pair is the last pair formed
   reg        [ TOTAL_W-1:0] tr_runner_q;
+  reg        [  DIST_W-1:0] tr_rdist_q;
+  reg                       tr_rwide_q;
   reg                       tr_wdef_q;
 
   // REFERENCE CORRECTION
@@ -146,6 +150,10 @@ module ag_tr_sync (
   wire                     tr_track_close;
   wire                     tr_lead_ok;
   wire                     tr_winner;
+  wire        [DIST_W-1:0] tr_rdist_aged;
+  wire        [DIST_W-1:0] tr_pair_gap;
+  wire                     tr_two_syncs;
+  wire        [DIST_W-1:0] tr_later_dist;
 
   assign tr_dist_aged = (tr_bdist_q > DIST_MAX - DIST_STEP) ? DIST_MAX : tr_bdist_q + DIST_STEP;
   assign tr_width = tr_second_q ? WINDOW_TWO : WINDOW;
@@ -154,6 +162,16 @@ module ag_tr_sync (
   assign tr_track_close = tr_refok_q && (tr_time_q > tr_width + WINDOW_LAG);
   assign tr_lead_ok = (tr_best_q - tr_runner_q) >= {{(TOTAL_W - COUNT_W) {1'b0}}, tr_cfg_sync_margin};
   assign tr_winner = !tr_wdef_q && tr_lead_ok && (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
+
+  // TWO SYNCS IN A SEARCH WINDOW
+  // The margin fails when the window holds two syncs, so a wide runner-up
+  // one frame from a wide maximum gives the later of the two as the reference.
+  assign tr_rdist_aged = (tr_rdist_q > DIST_MAX - DIST_STEP) ? DIST_MAX : tr_rdist_q + DIST_STEP;
+  assign tr_pair_gap = (tr_rdist_aged > tr_dist_aged) ? tr_rdist_aged - tr_dist_aged
+      : tr_dist_aged - tr_rdist_aged;
+  assign tr_two_syncs = !tr_wdef_q && tr_bwide_q && tr_rwide_q && (tr_pair_gap >= PAIR_GAP_LO) &&
+      (tr_pair_gap <= PAIR_GAP_HI);
+  assign tr_later_dist = (tr_rdist_aged < tr_dist_aged) ? tr_rdist_aged : tr_dist_aged;
 
   // SPACING AND LENGTH CHECK, over one frame or two
   // A winner of a tracking window lies within 2048 of t, so the span fits.
@@ -164,6 +182,7 @@ module ag_tr_sync (
   wire        [ DEV_W-1:0] tr_dev_mag;
   wire                     tr_confirm;
   wire                     tr_track_miss;
+  wire                     tr_search_take;
 
   assign tr_span = tr_time_q - tr_pos;
   assign tr_span_rate = tr_second_q ? {{4{tr_span[TIME_W-1]}}, tr_span[TIME_W-1:8]}
@@ -174,6 +193,7 @@ module ag_tr_sync (
   assign tr_confirm = tr_track_close && tr_winner &&
       (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
   assign tr_track_miss = tr_track_close && !tr_confirm;
+  assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs);
 
   // FINE EVENT
   wire signed [TIME_W-1:0] tr_err;
@@ -224,6 +244,7 @@ module ag_tr_sync (
 
   // NEXT LOCK STATE
   wire signed [ TIME_W-1:0] tr_time_ref;
+  wire signed [ TIME_W-1:0] tr_time_later;
   wire signed [ TIME_W-1:0] tr_time_on;
   reg signed  [ TIME_W-1:0] tr_time_next;
   reg                       tr_refok_next;
@@ -238,7 +259,8 @@ module ag_tr_sync (
   reg         [ FRAC_W-1:0] tr_frac_next;
 
   assign tr_time_ref = tr_pos - FRAME_LESS_WORD;
-  assign tr_time_on  = tr_time_q - FRAME_LESS_WORD;
+  assign tr_time_later = $signed({1'b0, tr_later_dist}) - FRAME_LESS_WORD;
+  assign tr_time_on = tr_time_q - FRAME_LESS_WORD;
 
   always @(*) begin
     tr_time_next = tr_time_q;
@@ -254,10 +276,10 @@ module ag_tr_sync (
     tr_frac_next = tr_frac_q;
 
     if (!tr_refok_q) begin
-      if (tr_search_close && tr_winner) begin
+      if (tr_search_take) begin
         tr_refok_next  = 1'b1;
         tr_second_next = 1'b0;
-        tr_time_next   = tr_time_ref;
+        tr_time_next   = tr_winner ? tr_time_ref : tr_time_later;
       end
     end else if (tr_confirm) begin
       tr_miss_next = {COUNT_W{1'b0}};
@@ -356,6 +378,8 @@ module ag_tr_sync (
   wire signed [ TIME_W-1:0] tr_pair_span;
   wire        [TOTAL_W-1:0] tr_base_best;
   wire        [TOTAL_W-1:0] tr_base_runner;
+  wire        [ DIST_W-1:0] tr_base_rdist;
+  wire                      tr_base_rwide;
   wire        [ DIST_W-1:0] tr_base_dist;
   wire                      tr_base_wide;
   wire                      tr_base_narrow;
@@ -376,6 +400,8 @@ module ag_tr_sync (
 
   assign tr_base_best = tr_fresh ? {TOTAL_W{1'b0}} : tr_best_q;
   assign tr_base_runner = tr_fresh ? {TOTAL_W{1'b0}} : tr_runner_q;
+  assign tr_base_rdist = tr_fresh ? {DIST_W{1'b0}} : tr_rdist_aged;
+  assign tr_base_rwide = !tr_fresh && tr_rwide_q;
   assign tr_base_dist = tr_fresh ? {DIST_W{1'b0}} : tr_dist_aged;
   assign tr_base_wide = !tr_fresh && tr_bwide_q;
   assign tr_base_narrow = !tr_fresh && tr_bnarrow_q;
@@ -386,6 +412,8 @@ module ag_tr_sync (
 
   reg [TOTAL_W-1:0] tr_best_next;
   reg [TOTAL_W-1:0] tr_runner_next;
+  reg [ DIST_W-1:0] tr_rdist_next;
+  reg               tr_rwide_next;
   reg [ DIST_W-1:0] tr_bdist_next;
   reg               tr_bwide_next;
   reg               tr_bnarrow_next;
@@ -395,6 +423,8 @@ module ag_tr_sync (
   always @(*) begin
     tr_best_next    = tr_base_best;
     tr_runner_next  = tr_base_runner;
+    tr_rdist_next   = tr_base_rdist;
+    tr_rwide_next   = tr_base_rwide;
     tr_bdist_next   = tr_base_dist;
     tr_bwide_next   = tr_base_wide;
     tr_bnarrow_next = tr_base_narrow;
@@ -408,9 +438,15 @@ module ag_tr_sync (
         tr_bwide_next   = tr_pair_wide_s3;
         tr_bnarrow_next = tr_pair_narrow_s3;
         tr_blast_next   = 1'b1;
-        if (!tr_beside) tr_runner_next = tr_base_best;
+        if (!tr_beside) begin
+          tr_runner_next = tr_base_best;
+          tr_rdist_next  = tr_base_dist;
+          tr_rwide_next  = tr_base_wide;
+        end
       end else if (!tr_beside && (tr_pair_total_s3 > tr_base_runner)) begin
         tr_runner_next = tr_pair_total_s3;
+        tr_rdist_next  = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
+        tr_rwide_next  = tr_pair_wide_s3;
       end
     end
 
@@ -450,6 +486,8 @@ module ag_tr_sync (
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
       tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_rdist_q      <= {DIST_W{1'b0}};
+      tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
@@ -476,6 +514,8 @@ module ag_tr_sync (
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
       tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_rdist_q      <= {DIST_W{1'b0}};
+      tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
@@ -502,6 +542,8 @@ module ag_tr_sync (
       tr_bnarrow_q    <= tr_bnarrow_next;
       tr_blast_q      <= tr_blast_next;
       tr_runner_q     <= tr_runner_next;
+      tr_rdist_q      <= tr_rdist_next;
+      tr_rwide_q      <= tr_rwide_next;
       tr_wdef_q       <= tr_wdef_next;
       tr_adj_wait_q   <= tr_adj_wait_next;
       if (tr_event) begin

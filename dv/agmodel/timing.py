@@ -9,6 +9,7 @@ RUN_LIMIT = 88
 WINDOW = 1024
 WINDOW_LAG = 128  # a pair ends at most this far after its reference point
 SEARCH_WORDS = 512  # one frame plus the capture range
+PAIR_TOL = 1024  # two syncs of a search window lie one frame apart within this
 DIST_MAX = 32767
 CORRECTION_LAG = 604  # eighths from a fine event to its effect on the sampling
 ADJ_WAIT = 3  # words from a fine event to its reference correction
@@ -111,30 +112,45 @@ class WindowMax:
         self.narrow = 0
         self.last = 0
         self.runner = 0
+        self.rdist = 0
+        self.rwide = 0
         self.defect = 0
 
     def age(self):
         self.dist = min(self.dist + 32, DIST_MAX)
+        self.rdist = min(self.rdist + 32, DIST_MAX)
+
+    def _second(self, total, dist, wide):
+        self.runner = total
+        self.rdist = dist
+        self.rwide = wide
 
     def enter(self, pair, wide, narrow):
         total, distance, _, _, neighbour = pair
         beside = neighbour and self.last
         if total > self.best:
             if not beside:
-                self.runner = self.best
+                self._second(self.best, self.dist, self.wide)
             self.best = total
             self.dist = distance
             self.wide = wide
             self.narrow = narrow
             self.last = 1
             return
-        if not beside:
-            self.runner = max(self.runner, total)
+        if not beside and total > self.runner:
+            self._second(total, distance, wide)
         self.last = 0
 
     def accepted(self, margin, flock):
         runs = self.narrow if flock else self.wide
         return bool(not self.defect and self.best - self.runner >= margin and runs)
+
+    def two_syncs(self):
+        """Both pairs wide and one frame apart, as when a search window
+        holds two syncs."""
+        gap = abs(self.rdist - self.dist)
+        return bool(not self.defect and self.wide and self.rwide
+                    and FRAME - PAIR_TOL <= gap <= FRAME + PAIR_TOL)
 
 
 class TimingLoop:
@@ -266,6 +282,14 @@ class TimingLoop:
                     self.refok = 1
                     self.second = 0
                     self.tsync = window.dist - FRAME
+                elif window.two_syncs():
+                    # The margin fails on two syncs, and the later one
+                    # becomes the reference
+                    later = min(window.dist, window.rdist)
+                    self.accepted = (window.best, later)
+                    self.refok = 1
+                    self.second = 0
+                    self.tsync = later - FRAME
         elif t > width + WINDOW_LAG:
             closed = True
             event = self._close(t, flock_before, plock_now)

@@ -436,6 +436,11 @@ module ag_tr_chk #(
   cp_search_accepted :
   cover property (@(posedge clk) disable iff (!active) sync_word && tr_search_close && tr_winner);
 
+  // Two syncs in the search window, the later one taken without a winner
+  cp_search_two_syncs :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && !tr_winner ##1 tr_refok);
+
   cp_margin_refused :
   cover property (@(posedge clk) disable iff (!active)
       sync_word && tr_track_close && !tr_wdef && tr_best != 0 && !tr_winner);

@@ -260,6 +260,60 @@ def test_search_window_without_a_clear_winner_starts_again():
     assert (loop.swords, loop.window.best, loop.window.runner) == (1, 150, 0)
 
 
+def test_runner_up_keeps_its_distance_and_runs():
+    window = WindowMax()
+    window.enter(_pair(140, dist=300), 1, 1)
+    window.age()
+    window.enter(_pair(142, dist=100), 1, 0)
+    assert (window.runner, window.rdist, window.rwide) == (140, 332, 1)
+    window.enter(_pair(141, dist=60), 0, 0)
+    assert (window.runner, window.rdist, window.rwide) == (141, 60, 0)
+    window.enter(_pair(141, dist=20), 1, 0)  # a tie keeps the first
+    assert window.rdist == 60
+
+
+def _two_syncs(gap, wide=1):
+    loop = TimingLoop()
+    loop.window.enter(_pair(139, dist=40 + gap), wide, 1)
+    loop.window.enter(_pair(137, dist=40), 1, 1)
+    loop.swords = 512
+    loop._sync_timing(None, 0, 0, 0)
+    return loop
+
+
+def test_search_window_with_two_syncs_takes_the_later_one():
+    for gap in (15456 - 1024, 15456 - 618, 15456 + 618, 15456 + 1024):
+        loop = _two_syncs(gap)
+        assert loop.refok == 1 and loop.accepted == (139, 72)
+        assert (loop.tsync, loop.second, loop.swords) == (72 - 15456, 0, 0)
+    # Runner-up first, maximum later
+    loop = TimingLoop()
+    loop.window.enter(_pair(137, dist=40 + 15456), 1, 1)
+    loop.window.enter(_pair(139, dist=40), 1, 1)
+    loop.swords = 512
+    loop._sync_timing(None, 0, 0, 0)
+    assert loop.refok == 1 and loop.tsync == 72 - 15456
+
+
+def test_two_pairs_not_one_frame_apart_give_no_reference():
+    for gap in (15456 - 1025, 15456 + 1025, 9000):
+        assert _two_syncs(gap).refok == 0
+    assert _two_syncs(15456, wide=0).refok == 0
+    loop = TimingLoop()
+    loop.window.enter(_pair(139, dist=15496), 1, 1)
+    loop.window.enter(_pair(137, dist=40), 0, 0)
+    loop.swords = 512
+    loop._sync_timing(None, 0, 0, 0)
+    assert loop.refok == 0
+    defect = TimingLoop()
+    defect.window.enter(_pair(139, dist=15496), 1, 1)
+    defect.window.enter(_pair(137, dist=40), 1, 1)
+    defect.window.defect = 1
+    defect.swords = 512
+    defect._sync_timing(None, 0, 0, 0)
+    assert defect.refok == 0
+
+
 def test_defect_restarts_the_search_window():
     loop = TimingLoop()
     loop.window.enter(_pair(144), 1, 0)
