@@ -243,17 +243,24 @@ of them pass.
        lock study (seed 306) but made seeds 408 and 409 late, where an 8T
        run after the sync reads long under the acquisition gains. After
        frequency lock the narrow run window keeps the 8T-9T pair out.
+       None of the late runs of the lock tests came from this case.
      - ``test-model-targets``, the lock tests
    * - R28
      - A search window that holds two syncs (its start within 190 samples
        before a sync at +4%) gives no sync, and one further loss in the
-       same acquisition takes the lock past 8,000 bits.
+       same acquisition takes the lock past 8,000 bits. Late runs did come
+       from it: the model target case at -4% with the enable on the sync
+       at bit 0 (phase lock at word 2,158), and the random-start cases of
+       channel seeds 1703 at -4% (8,456 bits) and 5604 at +4% (8,725 bits
+       in the model, not locked at bit 8,000 in ``va_lock_random_start``).
      - medium
-     - Not fixed. Taking the later of two wide pairs one frame apart as a
-       first spacing was proposed and is not built. The model target case
-       at -4% with the enable on the sync at bit 0 locks late from it.
-     - ``test_target_lock_from_4_percent_at_20_db`` in
-       ``test-model-targets`` (fails), the lock tests
+     - The runner-up keeps its distance and run flag. A search window
+       whose two wide pairs lie one frame apart (within 1,024 eighths)
+       takes the later one as the reference. The three cases above reach phase
+       lock at word 1,152, 6,619 bits and 7,004 bits in the model.
+     - model tests of the two-sync window, ``cp_search_two_syncs``,
+       ``test_target_lock_from_4_percent_at_20_db``,
+       ``test-lock_random_start``, ``test-va_lock_random_start``
    * - R29
      - A defect word discarded the whole 512-word search window, so the
        first clean window could start 2,048 samples after the defect, and
@@ -270,7 +277,8 @@ of them pass.
        0.26% of search windows).
      - low
      - Not fixed. The shifted reference costs one more fine event, as a
-       9T shift does.
+       9T shift does. None of the late runs of the lock tests came from
+       this case.
      - the lock tests
    * - R31
      - An 8T-8T data pair in the window fails SYNC_MARGIN = 8 against the

@@ -237,6 +237,15 @@ Window maximum
      - 0 to 176
      - 0
      - runner-up of the window
+   * - ``rdist``
+     - 0 to 32767
+     - 0
+     - distance from the reference point of the runner-up to the start of
+       the next word
+   * - ``rwide``
+     - 0, 1
+     - 0
+     - the runs of the runner-up are wide
    * - ``wdef``
      - 0, 1
      - 0
@@ -246,20 +255,22 @@ An eligible pair with total *v* that enters the window is a neighbour of
 ``best`` when the pair is a neighbour (``chain = 1`` before step 3b) and
 ``blast = 1``. Then:
 
-- If ``v > best``: ``runner = best`` unless the pair is a neighbour of
-  ``best``, and ``best = v``, ``bdist = d``, ``bwide``, ``bnarrow`` from
-  the pair, ``blast = 1``.
-- Otherwise ``runner = max(runner, v)`` unless the pair is a neighbour of
-  ``best``, and ``blast = 0``.
+- If ``v > best``: ``runner = best``, ``rdist = bdist`` and ``rwide =
+  bwide`` unless the pair is a neighbour of ``best``, and ``best = v``,
+  ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast = 1``.
+- Otherwise, if ``v > runner`` and the pair is not a neighbour of
+  ``best``, ``runner = v``, ``rdist = d`` and ``rwide`` from the pair.
+  ``blast = 0`` in either case.
 
 Every pair formed that does not become ``best`` clears ``blast``, whether
 it enters the window or not. A pair that shares a run with the winner is
 thus never its runner-up, so the 8T-9T pair next to a sync does not
 defeat it. A tie gives ``runner = best`` and no sync.
 
-``bdist = min(bdist + 32, 32767)`` at every word, ahead of the decision.
-A window *resets* by setting ``best``, ``runner``, ``bwide``, ``bnarrow``,
-``blast`` and ``wdef`` to 0.
+``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
+at every word, ahead of the decision. A window *resets* by setting
+``best``, ``bdist``, ``runner``, ``rdist``, ``rwide``, ``bwide``,
+``bnarrow``, ``blast`` and ``wdef`` to 0.
 
 The winner of a window is *accepted* when
 
@@ -270,9 +281,20 @@ The winner of a window is *accepted* when
 
 with ``flock`` before the word. A window without an accepted winner gives
 no sync. This covers a blank, a defect, a window that missed its sync and
-a window of heavy noise. A search window that holds two syncs (its start
-lies within 2,048 samples less one frame of a sync, up to 10% of windows
-at +4%) gives no sync either, and the next one takes the reference.
+a window of heavy noise.
+
+A search window holds two syncs when its start lies within 2,048 samples
+less one frame of a sync (up to 10% of windows at +4%), and then the two
+sync pairs usually fail the margin against each other. Such a window
+*holds two syncs* when
+
+.. code-block:: text
+
+   wdef = 0  and  bwide = 1  and  rwide = 1  and
+   15456 - 1024 <= |rdist - bdist| <= 15456 + 1024
+
+The 1,024 eighths cover the 4% offset (618 eighths over a frame) with room
+for the spread of the pair points.
 
 Sync timing
 ~~~~~~~~~~~
@@ -345,8 +367,10 @@ tracking window.
 
 1. Search window (``refok = 0``). When ``swords = 512`` the window closes.
    If its winner is accepted it becomes the reference: ``refok = 1``,
-   ``second = 0``, ``tsync = bdist - 15456``. The window resets. Nothing
-   else changes.
+   ``second = 0``, ``tsync = bdist - 15456``. Otherwise, if the window
+   holds two syncs, the later of the two pairs becomes the reference in
+   the same way, with ``tsync = min(bdist, rdist) - 15456``. The window
+   resets. Nothing else changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -868,9 +892,10 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   event and frequency lock, and the block that starts there gives phase
   lock 512 bits later, near bit 4,550, or a block later if the first block
   still holds the pull-in. A missed sync costs one frame through the
-  second window, and so do a first spacing with a 9T shift and a first
-  search window that holds two syncs. Two such losses come close to the
-  8,000-bit target.
+  second window, and so does a first spacing with a 9T shift. Two such
+  losses come close to the 8,000-bit target. A first search window that
+  holds two syncs takes the later one as the reference, so it costs no
+  frame.
 - In phase lock the span of the three-crossing sync point against the
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),
