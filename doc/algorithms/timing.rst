@@ -265,7 +265,7 @@ An eligible pair with total *v* that enters the window is a neighbour of
 Every pair formed that does not become ``best`` clears ``blast``, whether
 it enters the window or not. A pair that shares a run with the winner is
 thus never its runner-up, so the 8T-9T pair next to a sync does not
-defeat it. A tie gives ``runner = best`` and no sync.
+defeat it. A tie gives ``runner = best`` and no accepted winner.
 
 ``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
 at every word, ahead of the decision. A window *resets* by setting
@@ -280,13 +280,14 @@ The winner of a window is *accepted* when
    (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
 
 with ``flock`` before the word. A window without an accepted winner gives
-no sync. This covers a blank, a defect, a window that missed its sync and
-a window of heavy noise.
+no sync, except for a search window that holds two syncs (below). This
+covers a blank, a defect, a window that missed its sync and a window of
+heavy noise.
 
-A search window holds two syncs when its start lies within 2,048 samples
-less one frame of a sync (up to 10% of windows at +4%), and then the two
-sync pairs usually fail the margin against each other. Such a window
-*holds two syncs* when
+A search window whose start lies within 2,048 samples less one frame of a
+sync (up to 10% of windows at +4%) contains two syncs, and their pairs
+usually fail the margin against each other. The window is taken to *hold
+two syncs* when
 
 .. code-block:: text
 
