@@ -133,15 +133,15 @@ no wire load, so they are optimistic until placement and routing are run
 Failing tests stay in the suite. The tests listed here by name do not fail
 the build, and the test runner reads this list.
 
-- `test-lock_1600` Lock within 8,000 bits is missed in 1 of 40 runs (seed 305, -4%, not locked 8,000 bits after the start). The sync detector takes the largest pair total of each window (timing notes). The cause of this run is not analysed yet.
-- `test-lock_1200` Lock within 8,000 bits is missed in 2 of 40 runs (the first seed 400, +4%). The cause is not analysed yet.
-- `test-lock_800` Seed 502 at +4% shows 3 bit slips after lock (1 of 40 runs). The cause is not analysed yet. In the model study of the timing notes the one late run at 0.8 Gbit/s is a slip of the phase under the middle gear, after a correct fine event.
-- `test-lock_lost_sync` With the second sync wiped out, 1 of 20 runs locks late (seed 1608, -4%, start point 1,488 bits into the frame).
-- `test-va_lock_1550` 1 of 20 runs is not locked 8,000 bits after the start (seed 4803, 1.55 Gbit/s with NCO_INIT 4% high). This test passed with the previous sync rules.
-- `test-va_timing_rms` 3.08% of T at 1.55 Gbit/s against the 3% target. It passed at 2.9995% with the previous sync rules, and the variant A tracking gains are being retuned separately.
+- `test-lock_1600` Lock within 8,000 bits is missed in 1 of 40 runs (seed 305 at -4%, 552 beats without lock after bit 8,000 and 75 bit slips after lock). The model locks this channel at 4,442 bits with the enable at any edge from 26 to 50, so the cause is not found yet.
+- `test-lock_1200` Lock within 8,000 bits is missed in 2 of 40 runs (seeds 400 and 409, both +4%). In the model seed 409 locks at 8,384 to 8,894 bits for most enable edges: every sync is found, but the first fine event leaves an error of 133 eighths per frame and two more events follow. Seed 400 is late in the model with the enable at edge 41 (8,990 bits), where the first two search windows fail SYNC_MARGIN against data pairs (139 against 138 and 132 against 128 eighths, design review R31).
+- `test-lock_800` Seed 502 at +4% shows 3 bit slips after lock (1 of 40 runs). The cause is not analysed yet.
+- `test-lock_lost_sync` With the second sync wiped out, 1 of 20 runs is not locked at bit 8,000 (seed 1608 at -4%, start point 1,488 bits into the frame, 312 beats without lock after it). The cause is not analysed yet.
+- `test-lock_random_start` 1 of 20 runs is not locked at bit 8,000 (seed 1708 at +4%, start bit 1,854, 8T-8T pairs on both sides of the syncs, 119 beats without lock after it). In the model this channel locks at 8,555 bits. Its first two search windows lose the sync to SYNC_MARGIN: a data pair reads 133 against the sync's 135 eighths in the first, and a data pair reads 144 against 142 in the second (design review R31). Neither window holds two syncs, so the reference comes from the third window.
+- `test-va_lock_lost_sync` With the second sync wiped out, 1 of 20 runs is not locked at bit 8,000 (seed 5505 at -4%, start bit 947, 1,259 bits without lock after it). The cause is not analysed yet.
+- `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 28,382, past the bound of 8,000 bits (1 of 10 runs). The cause is not analysed yet.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- `test-model-targets` Variant S meets the lock target in all 35 cases of the lock tests, and variant A locks in time in all 31 cases. 8 variant A cases miss the RMS timing error bound over the tail of the lock run (3.1% to 3.7% of T), which comes from the variant A tracking gains. `test_target_lock_from_4_percent_at_20_db[-40000]` (channel seed 1, enable at edge 0) sets phase lock at word 2,158, after the 2,000 words it allows: the first search window starts on the sync at bit 0 and holds two syncs, so it gives no sync (design review R28).
-- `test-cov_slip` Seed 1501 with the -1% step relocks 8,224 bits after PHASE_LOCK falls, past the bound of 8,000 bits, while the same scenario inside `slip` relocks within the bound. The relock of this seed sits at the bound and moves with the enable edge of the run. The test was added so that a passing run reaches the slip detection, so the cover point `cp_slip` of `ag_tr_chk` stays unreached.
+- `test-model-targets` 2 of 145 cases miss the lock target. The random-start case of channel seed 1708 at +4% (variant S, 1.2 Gbit/s) locks at 8,555 bits, for the cause given under `test-lock_random_start`. The variant A case at 1.55 Gbit/s, seed 4803, +4% sets phase lock at 8,403 bits; its cause is not analysed yet. Every other variant A case also meets the RMS timing error bound over the tail of the lock run.
 - `coverage` The cover point `cp_slip` of `ag_tr_chk` is never reached by a passing run. Only `slip`, `cov_slip` and the lock tests of variant S reach the slip detection, and they fail as listed here, and a failed run writes no coverage data. The line and branch figures meet the target.
 - In `ber` and `ber-fixed` the floating-point twin slips once on seed 101 (the design and the bit-exact model do not). The run passes because only the design's slips fail it, and the twin's BER leaves out the one frame of its slip (1,932 bits).
 - `mutants` Survivors: M21 and M26 in `ag_tr_sync.v` (start values of the sync tracker), M32 in `ag_regs_snap.v`, M38 in `ag_lvl_adapt.v`, M42 and M43 in `ag_interp.v` (reset values that a clear overwrites before use), M22 in `ag_eq.v` and M36 in `ag_eq_grad.v` (a loop bound one past its end, which writes nothing). No test reaches a state where the reset-value rows show, and eqy cannot prove them at unit level because `regs_enable` is free there; the eqy proof of M22 did not finish in 20 minutes.
