@@ -283,6 +283,9 @@ of them pass.
    * - R31
      - An 8T-8T data pair in the window fails SYNC_MARGIN = 8 against the
        sync in about 4% to 8% of cases at +4%, which loses the window.
+       Two search windows lost in a row made the random-start case of
+       channel seed 1708 at +4% lock at 8,555 bits in the model, where
+       data pairs read 133 and 144 eighths against syncs of 135 and 142.
      - low
      - No change. The figure is stated in the detector budget of the
        timing notes.
