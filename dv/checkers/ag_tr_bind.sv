@@ -44,6 +44,7 @@ bind ag_tr ag_tr_chk #(
     .tr_held            (u_sync.tr_held_q),
     .tr_frac            (u_sync.tr_frac_q),
     .tr_good            (u_sync.tr_good_q),
+    .tr_miss            (u_sync.tr_miss_q),
     .tr_bad             (u_sync.tr_bad_q),
     .tr_phase_acquired  (tr_phase_acquired),
     .tr_phase_settled   (tr_phase_settled),

@@ -44,6 +44,7 @@ module ag_tr_chk #(
     input logic tr_held,
     input logic [2:0] tr_frac,
     input logic [3:0] tr_good,
+    input logic [3:0] tr_miss,
     input logic [3:0] tr_bad,
     input logic tr_phase_acquired,
     input logic tr_phase_settled,
@@ -282,6 +283,11 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active) active_q && $fell(
       tr_phase_lock
   ) |-> disabled_q || (lock_word_q && (block_fail_q || slip_q || tr_event_s4 || !tr_freq_lock)));
+
+  // Disable clears the sync state
+  ap_disable_clears_sync :
+  assert property (@(posedge clk) disable iff (!active)
+      disabled_q |-> !tr_event_s4 && tr_miss == 0 && tr_good == 0 && tr_bad == 0 && !tr_refok);
 
   ap_held_needs_phase_lock :
   assert property (@(posedge clk) disable iff (!active) tr_held |-> tr_phase_lock);
