@@ -57,6 +57,7 @@ include dv/vit/vit.mk
 include dv/interp/interp.mk
 include dv/tb/tb.mk
 include syn/syn.mk
+include syn/pnr/pnr.mk
 
 # FUNCTIONAL TOP-LEVEL TESTS, the catching test of the top-level mutants
 TB_FUNC_TESTS := e2e_directed e2e_random latency backpressure commit blank asym reset \

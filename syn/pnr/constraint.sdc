@@ -28,21 +28,27 @@ if { [llength $reset_ports] } {
 }
 
 # PORTS
-# APB ports belong to pclk, everything else to the core clock. Unit ports face
-# registers of the neighbouring units.
+# APB ports belong to pclk and every other port to the core clock. A unit
+# with one clock times all its ports on it, which puts the handshake side of
+# the bridge on pclk. Unit ports face registers of the neighbouring units.
 set apb_names {paddr* psel penable pwrite pwdata* pstrb* pprot* prdata* pready pslverr}
 set apb_ports {}
-foreach name $apb_names {
-  foreach port [get_ports -quiet $name] {
-    lappend apb_ports $port
+if { [llength $clocks] == 2 } {
+  foreach name $apb_names {
+    foreach port [get_ports -quiet $name] {
+      lappend apb_ports $port
+    }
   }
 }
 foreach domain $clocks {
   if { $domain eq "pclk" } {
     set period $pclk_period
-    set ports $apb_ports
   } else {
     set period $clk_period
+  }
+  if { $domain eq "pclk" && [llength $clocks] == 2 } {
+    set ports $apb_ports
+  } else {
     set ports [get_ports -quiet *]
     foreach port [concat $apb_ports [get_ports -quiet {clk pclk rst_n presetn}]] {
       set ports [delete_from_list $ports $port]
