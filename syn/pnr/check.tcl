@@ -1,6 +1,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
-set unit $::env(DESIGN_NAME)
+set unit $::env(DESIGN_NICKNAME)
 set figures_file $::env(REPORTS_DIR)/pnr_figures.txt
 set failures {}
 
