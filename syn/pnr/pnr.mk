@@ -59,7 +59,10 @@ GATE_TEST_s := e2e_directed
 GATE_TEST_a := va_e2e_800
 GATE_VARIANT_s := 0
 GATE_VARIANT_a := 1
-GATE_VFLAGS = $(subst -j 0,-j $(GATE_JOBS),$(TB_VFLAGS)) -Wno-PINNOTFOUND +define+AG_TB_GATE
+# The netlist gives about 500 MB of C++, which takes hours to compile with
+# optimization, so it is compiled without.
+GATE_VFLAGS = $(subst -j 0,-j $(GATE_JOBS),$(TB_VFLAGS)) -Wno-PINNOTFOUND +define+AG_TB_GATE \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Every part runs, and the target fails if any part failed.
 gate:
