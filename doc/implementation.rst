@@ -325,4 +325,160 @@ reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.
 
 Placement, routing and the fast corner are not part of ``make synth`` or
-``make synth-a`` and were not run here.
+``make synth-a``. They are run unit by unit by ``make pnr`` (see Layout).
+
+Layout
+------
+
+The full design is far past the 40,000 cells that one layout run can take
+on these machines, so we lay it out unit by unit with the stock OpenROAD
+flow scripts on ASAP7. Every unit runs from the same configuration
+(``syn/pnr/config.mk``) and the same constraints
+(``syn/pnr/constraint.sdc``), and the unit is chosen by a make variable.
+
+.. code-block:: sh
+
+   make pnr UNIT=ag_vit        # one unit in build/pnr/ag_vit
+   make pnr                    # every unit in sequence
+
+The flow reads the sources of ``rtl/ag_prml_a.f``, which holds every unit,
+and elaborates only the hierarchy below the chosen unit. ``ag_tr``,
+``ag_regs`` and ``ag_out`` have a ``VARIANT`` parameter. Their plain name
+builds variant S, and the name with ``_a`` appended (``ag_out_a``) builds
+variant A. Synthesis uses the slang front end without ABC, as
+``make synth`` does, and the flow signs off at the slow (WC) and fast (BC)
+corners.
+
+After the flow, ``syn/pnr/check.tcl`` loads the routed database with the
+extracted parasitics and fails the unit on any of these:
+
+- a missing database, parasitics file, router log or router report, or a
+  router log without a violation count;
+- a router DRC violation;
+- a signal net without routing;
+- no clock, or no timed setup or hold path, at either corner;
+- negative setup or hold slack at either corner.
+
+It prints one line of figures per unit and writes it to
+``reports/asap7/<unit>/base/pnr_figures.txt``. Slack covers every timed
+check, including recovery and removal on the asynchronous clears.
+
+Constraints
+~~~~~~~~~~~
+
+The clocks are those of ``make synth``: ``clk`` at 2,350 ps and ``pclk``
+at 10,000 ps, asynchronous to each other. The ports of a unit face
+registers of the neighbouring units, so every input gets a maximum delay
+of 20% and a minimum of 5% of its clock period, and every output the same
+as its output delay. A unit with both clocks times the APB ports on
+``pclk`` and all others on ``clk``. A unit with one clock times every port
+on it, which puts the handshake side of ``ag_apb_bridge`` on ``pclk``.
+Paths from ``rst_n`` and ``presetn`` are false paths, because both resets
+assert asynchronously and are released through ``ag_rst_sync``.
+
+Units
+~~~~~
+
+``ag_eq`` is about 64,000 cells, more than one run can take, and has no
+parameter that scales it down. Until its FIR is a module of its own, we
+lay out its two sub-modules ``ag_eq_grad`` (error and gradient) and
+``ag_eq_lms`` (coefficient update). The FIR and the delay lines that stay
+in ``ag_eq`` itself were not laid out. ``ag_regs`` and ``ag_apb_bridge``
+are two runs, because the bridge is the only ``pclk`` logic and the two
+meet only at the handshake, which is timed at the ports of each.
+
+Results
+~~~~~~~
+
+Each row comes from ``make pnr UNIT=<unit>`` on this repository, with the
+figures that ``syn/pnr/check.tcl`` printed. Cells and area leave out taps
+and fillers and include the buffers, hold cells and clock tree that the
+flow added. Slack is in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Routed nets
+     - DRC
+     - Check
+   * - ``ag_cond``
+     - 4,286
+     - 509.4
+     - 896.4
+     - 34.2
+     - 1,294.2
+     - 32.4
+     - 4,358
+     - 0
+     - pass
+   * - ``ag_out``
+     - 199
+     - 23.3
+     - 1,207.0
+     - 62.4
+     - 1,324.6
+     - 42.1
+     - 210
+     - 0
+     - pass
+   * - ``ag_out_a``
+     - 597
+     - 79.7
+     - 1,195.7
+     - 65.7
+     - 1,313.9
+     - 37.9
+     - 602
+     - 0
+     - pass
+   * - ``ag_apb_bridge``
+     - 539
+     - 70.6
+     - 7,729.7
+     - 64.0
+     - 7,884.9
+     - 29.4
+     - 621
+     - 0
+     - pass
+
+The units not in the table have not been laid out yet.
+
+Gate-level simulation
+---------------------
+
+``make gate`` simulates the synthesized netlist of each variant, the
+``1_2_yosys.v`` that ``make synth`` and ``make synth-a`` write, with the
+ASAP7 RVT cell models of the flow. It runs two checks per variant and
+fails if any of the four fails.
+
+- Reset from X (``gate-x-s``, ``gate-x-a``). The Icarus testbench
+  ``dv/gate/ag_gate_reset_tb.v`` starts the netlist with every register at
+  X, holds both resets for eight ``pclk`` cycles with the ports idle, and
+  after release checks on every core clock for 512 cycles that
+  ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tuser``, ``pready``,
+  ``pslverr``, ``prdata``, ``irq``, ``adc_en`` and ``dco_word`` carry no X
+  or Z.
+- One top-level test against the model (``gate-e2e-s``, ``gate-e2e-a``).
+  The Verilator testbench is built on the netlist with ``AG_TB_GATE``
+  defined: ``e2e_directed`` in variant S and ``va_e2e_800`` in variant A,
+  with their usual seeds.
+
+The netlist has no RTL internals, so the gate build leaves out the bound
+checkers and the two probes of the live coefficients and levels. The
+scoreboard still compares every beat with the model, but the per-word
+comparison of the live coefficients and levels is not made. Verilator
+ignores the ``specify`` blocks of the cell models, so the run checks
+function at zero delay and says nothing about timing.
+
+Both reset checks pass (``make gate-x-s``, ``make gate-x-a``). A copy of
+the reset testbench that never asserts the resets reports X on every one of
+the nine outputs, so the check can fail. The top-level tests on the netlist
+have not finished yet.
