@@ -4,6 +4,7 @@
 module ag_gate_reset_tb;
 
   `include "ag_defs.vh"
+  `include "ag_regmap.vh"
 
   localparam integer ADDR_W = 12;
   localparam integer DATA_W = 32;
@@ -14,6 +15,7 @@ module ag_gate_reset_tb;
   localparam integer RESET_PCLKS = 8;
   localparam integer SETTLE_CLKS = 16;
   localparam integer CHECK_CLKS = 512;
+  localparam [DATA_W-1:0] DCO_TEST_VALUE = 32'd12345;
 
   reg clk;
   reg rst_n;
@@ -41,6 +43,7 @@ module ag_gate_reset_tb;
 
   integer errors;
   integer cycle;
+  reg [DATA_W-1:0] read_data;
 
   ag_prml_top dut (
       .clk          (clk),
@@ -78,6 +81,34 @@ module ag_gate_reset_tb;
     forever #PCLK_HALF pclk = ~pclk;
   end
 
+  // APB TRANSFER
+  task apb_access;
+    input write;
+    input [ADDR_W-1:0] address;
+    input [DATA_W-1:0] data;
+    begin
+      @(negedge pclk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write;
+      paddr = address;
+      pwdata = data;
+      pstrb = {STRB_W{1'b1}};
+      @(negedge pclk);
+      penable = 1'b1;
+      @(posedge pclk);
+      while (pready !== 1'b1) @(posedge pclk);
+      read_data = prdata;
+      if (pslverr !== 1'b0) begin
+        $display("FAIL APB access to %h ended with pslverr %b", address, pslverr);
+        errors = errors + 1;
+      end
+      @(negedge pclk);
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+  endtask
+
   // KNOWN-VALUE CHECK
   task check_known;
     input [8*16-1:0] name;
@@ -112,6 +143,20 @@ module ag_gate_reset_tb;
     rst_n   = 1'b1;
     presetn = 1'b1;
     repeat (SETTLE_CLKS) @(negedge clk);
+
+    // One read and one write through the bridge, so the bus outputs are also
+    // seen after a transfer.
+    apb_access(1'b0, AG_REG_ID, {DATA_W{1'b0}});
+    if (read_data !== AG_ID_VALUE) begin
+      $display("FAIL ID reads %h", read_data);
+      errors = errors + 1;
+    end
+    apb_access(1'b1, AG_REG_DCO_INIT, DCO_TEST_VALUE);
+    repeat (SETTLE_CLKS) @(negedge clk);
+    if (dco_word !== DCO_TEST_VALUE[AG_DCO_W-1:0]) begin
+      $display("FAIL dco_word %0d after DCO_INIT was written with %0d", dco_word, DCO_TEST_VALUE);
+      errors = errors + 1;
+    end
 
     for (cycle = 0; cycle < CHECK_CLKS; cycle = cycle + 1) begin
       @(negedge clk);
