@@ -69,6 +69,7 @@ include dv/interp/interp.mk
 include dv/tb/tb.mk
 include syn/syn.mk
 include dv/coverage/coverage.mk
+include syn/pnr/pnr.mk
 
 .PHONY: mutants summary
 
