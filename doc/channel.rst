@@ -367,9 +367,14 @@ block. Everything behind the ADC is real-valued:
 - the DC and asymmetry loops keep real accumulators and do not saturate;
 - the prefilter does not floor, and a crossing fraction is the exact
   ratio |a|/(|a| + |b|) instead of the nearest eighth;
-- frequency events use the exact constants 1/15456 and 1/144, the loop
-  filter keeps the DCO word real, and the front end uses the real DCO
-  period 15625000000/(10000 + code) femtoseconds with real-valued
+- pair totals, their reference points and the sync timing keep real
+  distances, ``dev`` takes the exact slope 144/15456 in place of 1/128,
+  the fine event and its reference correction use 1/15456 exactly, and in
+  phase lock the reference moves by exactly an eighth of the clipped span;
+- a crossing scores on the real fraction, with the bounds at which the
+  nearest eighth changes score;
+- the loop filter keeps the DCO word real, and the front end uses the real
+  DCO period 15625000000/(10000 + code) femtoseconds with real-valued
   interpolation of the table;
 - the equalizer uses the real MMSE coefficients and does not round or
   saturate;
@@ -378,7 +383,12 @@ block. Everything behind the ADC is real-valued:
   run-length guard.
 
 Lock thresholds, windows, gains and the defect detector use the register
-values of the bit-exact model.
+values of the bit-exact model. The twin takes the window maximum,
+SYNC_MARGIN acceptance, search and tracking windows, phase score and slip
+detection from the bit-exact timing model itself (``twin.RealSync``
+derives from ``timing.TimingLoop``) and overrides only the arithmetic
+above. Its loop shifts gear on ``good`` and restarts the frequency from its
+start value on a loss of frequency lock, as the bit-exact loop does.
 
 The variant A twin (``twin.TwinA``) takes the same 7-bit ADC words as the
 bit-exact model, since the instants are fixed. Its NCO keeps real

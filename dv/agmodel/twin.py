@@ -1,13 +1,12 @@
 import numpy as np
 
 from . import constants as C
+from . import timing
 from .interp_loop import InterpLoop
 from .regs import STATIC_RESET
 
 FRAME_EIGHTHS = 15456.0
 SYNC_EIGHTHS = 144.0
-WINDOW = 1024.0
-SETTLED_GOOD = 6
 SURVIVOR_BITS = 48
 SURVIVOR_MASK = (1 << SURVIVOR_BITS) - 1
 DECISION_DELAY = 11  # words between a trellis word and its survivor column
@@ -98,6 +97,141 @@ def guard(raw):
     return out
 
 
+# SYNC DETECTOR
+class RealPairs(timing.PairTracker):
+    """Pair tracker on real crossing positions."""
+
+    def step(self, defect, positions):
+        if defect:
+            self.single = 0
+            self.chain = 0
+            self.age = 255.0
+            return None
+        if not positions:
+            self.age = min(self.age + 32.0, 255.0)
+            return None
+
+        pair = None
+        length = self.age + positions[0]
+        if self.single:
+            distance = self.age + 32.0 - (length - self.prevlen) / 4.0
+            pair = (self.prevlen + length, distance, self.prevlen, length, self.chain)
+
+        one = int(len(positions) == 1)
+        self.chain = self.single & one
+        self.single = one
+        self.prevlen = min(length, 255.0)
+        self.age = 32.0 - positions[-1]
+        return pair
+
+
+class RealSync(timing.TimingLoop):
+    """Window sync detector, phase score and lock detector of the bit-exact
+    model, fed with real crossings.
+
+    The window, acceptance and lock rules are those of TimingLoop.
+    The sync timing keeps real distances and takes dev, the fine event and
+    its reference correction with the exact constants, and the reference
+    moves by exactly an eighth of the clipped span.
+    """
+
+    def reset(self):
+        super().reset()
+        self.pairs = RealPairs()
+        self.tsync = 0.0
+        self.adj = 0.0
+
+    def detect(self, positions, score, defect):
+        """Sync timing and lock flags of one word. Returns the fine event
+        error or None, with flock and good before the word."""
+        flock_before = self.flock
+        good_before = self.good
+        pair = self.pairs.step(defect, positions)
+        self._phase_score(0 if defect else score, defect, flock_before)
+        plock_block = self.plock
+        event = self._sync_timing(pair, defect, flock_before, plock_block)
+        self._lock_flags(plock_block, event)
+        return event, flock_before, good_before
+
+    def _close(self, t, flock_before, plock_now):
+        f = self.fields
+        window = self.window
+        winner = window.accepted(f["sync_margin"], flock_before)
+        pos = window.dist
+        span = t - pos
+        frames = 1 << self.second
+        dev = window.best - SYNC_EIGHTHS - span * SYNC_EIGHTHS / (FRAME_EIGHTHS * frames)
+        event = None
+        if winner:
+            self.accepted = (window.best, pos)
+        if winner and abs(dev) <= f["total_tol"]:
+            event = self._confirmed(t, pos, span, plock_now)
+        elif flock_before:
+            self.tsync = t - FRAME_EIGHTHS
+            self.miss = min(self.miss + 1, 15)
+            self.flywheel = 1
+        elif not self.second:
+            self.tsync = t - FRAME_EIGHTHS
+            self.second = 1
+        else:
+            self.refok = 0
+        if event is not None:
+            self.adj = event * (pos + timing.CORRECTION_LAG) / FRAME_EIGHTHS
+            self.adj_wait = timing.ADJ_WAIT
+        return event
+
+    def _confirmed(self, t, pos, span, plock_now):
+        f = self.fields
+        event = None
+        self.miss = 0
+        if not plock_now:
+            error = span / (1 << self.second)
+            if abs(error) > 4 * f["fine_dead"]:
+                event = error
+            self.tsync = pos - FRAME_EIGHTHS
+            self.flock = 1
+            self.second = 0
+        elif not self.held:
+            if abs(span) <= 4 * f["fine_dead"]:
+                self.tsync = pos - FRAME_EIGHTHS
+                self.held = 1
+                self.good = 1
+                self.strike = 0
+            elif not self.strike:
+                self.tsync = t - FRAME_EIGHTHS
+                self.strike = 1
+            else:
+                event = span / 2.0
+                self.tsync = pos - FRAME_EIGHTHS
+                self.plock = 0
+        else:
+            self._phase_sync(t, pos, span)
+        return event
+
+    def _phase_sync(self, t, pos, span):
+        f = self.fields
+        tol = f["phase_tol"]
+        self.tsync = t - FRAME_EIGHTHS - min(max(span, -tol), tol) / 8.0
+        if abs(span) <= tol:
+            self.good = min(self.good + 1, 15)
+            self.bad = max(self.bad - 1, 0)
+            return
+        self.bad = min(self.bad + 1, 15)
+        if self.bad >= f["unlock_count"]:
+            self.plock = 0
+            self.tsync = pos - FRAME_EIGHTHS
+
+
+def crossing_score(fraction):
+    """Score of a real crossing fraction, on the bounds at which the nearest
+    eighth of the bit-exact table changes score."""
+    if 2.5 <= fraction < 5.5:
+        return 1
+    if fraction < 1.5 or fraction >= 6.5:
+        return -1
+    return 0
+
+
 class Twin:
     """Conditioning, timing loop, FIR, levels and Viterbi in real arithmetic.
 
@@ -162,26 +296,9 @@ class Twin:
         self.counter = 0
 
         # timing
-        cfg = self.lock_cfg
-        tolerance = _field(cfg, 16)
         self.x_last = [0.0, 0.0]
         self.d_last = 0.0
-        wide = (_field(cfg, 0, 8), min(_field(cfg, 8, 8), 88))
-        narrow = (72 - tolerance, 72 + tolerance)
-        self.wide, self.narrow = (
-            dict(low=low, high=high, age=255.0, prev9=0, prevlen=0.0, pend=0, ptotal=0.0, ppos=0.0)
-            for low, high in (wide, narrow)
-        )
-        self.refok = 0
-        self.tsync = 0.0
-        self.miss = 0
-        self.adj = 0.0
-        self.altok = 0
-        self.altpos = 0.0
-        self.good = 0
-        self.bad = 0
-        self.flock = 0
-        self.plock = 0
+        self.sync = RealSync(lock_cfg=self.lock_cfg, lock_time=self.lock_time)
         self.integrator = self.dco_init
         self.correction = [0.0, 0.0, 0.0]
 
@@ -234,101 +351,6 @@ class Twin:
         return y, defect
 
     # TIMING LOOP
-    def _track(self, tracker, defect, positions):
-        """One word of a run tracker. Returns (total, distance) or None."""
-        tracker["ppos"] = min(tracker["ppos"] + 32.0, 1023.0)
-        if defect:
-            tracker.update(prev9=0, pend=0, age=255.0)
-            return None
-        if not positions:
-            tracker["age"] = min(tracker["age"] + 32.0, 255.0)
-            return None
-        accepted = None
-        length = tracker["age"] + positions[0]
-        ok = tracker["low"] <= length <= tracker["high"]
-        if tracker["pend"]:
-            if length <= tracker["high"] and not ok:
-                accepted = (tracker["ptotal"], tracker["ppos"])
-            tracker["pend"] = 0
-        if tracker["prev9"] and ok:
-            total = tracker["prevlen"] + length
-            if len(positions) >= 2:
-                accepted = (total, tracker["age"] + 32.0)
-            else:
-                tracker.update(pend=1, ptotal=total, ppos=tracker["age"] + 32.0)
-        tracker["prev9"] = int(ok and len(positions) == 1)
-        tracker["prevlen"] = min(length, 255.0)
-        tracker["age"] = 32.0 - positions[-1]
-        return accepted
-
-    def _sync(self, candidate, flock_before, plock_before):
-        """Sync timing of one word. Returns the spacing error of a fine event or None."""
-        cfg = self.lock_cfg
-        total_tol = _field(cfg, 20)
-        phase_tol = _field(cfg, 24)
-        fine_dead = _field(cfg, 28)
-        lock_count = max(_field(self.lock_time, 0), 1)
-        unlock_count = max(_field(self.lock_time, 4), 1)
-        miss_count = max(_field(self.lock_time, 8), 1)
-
-        t = self.tsync + 32.0 - self.adj
-        self.adj = 0.0
-        self.altpos = min(self.altpos + 32.0, 32767.0)
-        if not self.refok:
-            if candidate is not None:
-                self.refok = 1
-                self.tsync = candidate[1] - FRAME_EIGHTHS
-            return None
-
-        event = None
-        confirmed = False
-        if candidate is not None:
-            total, pos = candidate
-            span = t - pos
-            dev = total - SYNC_EIGHTHS - span * SYNC_EIGHTHS / FRAME_EIGHTHS
-            confirmed = abs(span) <= WINDOW and abs(dev) <= total_tol
-        passed = False
-        if confirmed:
-            if not plock_before and abs(span) > 4 * fine_dead:
-                event = span
-                self.adj = span * 5.0 / 128.0
-            self.tsync = pos - FRAME_EIGHTHS
-            self.flock = 1
-            self.miss = 0
-            if abs(span) <= phase_tol:
-                self.good, self.bad = min(self.good + 1, 15), 0
-            else:
-                self.good, self.bad = 0, min(self.bad + 1, 15)
-            if self.good >= lock_count:
-                self.plock = 1
-            if self.bad >= unlock_count:
-                self.plock = 0
-        elif t > WINDOW:
-            passed = True
-            if flock_before:
-                self.tsync = t - FRAME_EIGHTHS
-                self.miss = min(self.miss + 1, 15)
-            elif self.altok:
-                self.tsync = self.altpos - FRAME_EIGHTHS
-            else:
-                self.refok = 0
-            self.altok = 0
-        else:
-            self.tsync = t
-        if candidate is not None and not confirmed and not (passed and not flock_before):
-            self.altok = 1
-            self.altpos = candidate[1]
-
-        if self.flock and self.miss >= miss_count:
-            self.flock = 0
-            self.miss = 0
-            self.refok = 0
-        if not self.flock:
-            self.plock = 0
-        if not self.refok:
-            self.altok = 0
-        return event
-
     def _timing(self, x, defect):
         x0, x1, x2, x3 = x
         xm2, xm1 = self.x_last
@@ -346,6 +368,7 @@ class Twin:
 
         positions = []
         errors = []
+        score = 0
         for j in range(C.NLANE):
             a = samples[j]
             b = samples[j + 1]
@@ -353,17 +376,27 @@ class Twin:
                 fraction = 8.0 * abs(a) / (abs(a) + abs(b))
                 positions.append(8 * (j - 1) + fraction)
                 errors.append(4.0 - fraction)
+                score += crossing_score(fraction)
         phase_error = 0.0 if defect else sum(errors)
 
-        # frequency detector
-        flock_before = self.flock
-        plock_before = self.plock
-        good_before = self.good
-        wide = self._track(self.wide, defect, positions)
-        narrow = self._track(self.narrow, defect, positions)
-        event = self._sync(narrow if flock_before else wide, flock_before, plock_before)
-        gear = 0 if not plock_before else 1 if good_before < SETTLED_GOOD else 2
-        return self._loop(phase_error, defect, event, gear)
+        # sync detector and lock
+        event, flock_before, good_before = self.sync.detect(positions, score, defect)
+        if good_before < timing.ACQUIRED_GOOD:
+            gear = 0
+        elif good_before < timing.SETTLED_GOOD:
+            gear = 1
+        else:
+            gear = 2
+        result = self._loop(phase_error, defect, event, gear)
+
+        # A lost frequency lock restarts the frequency from its start value
+        if flock_before and not self.sync.flock:
+            self.integrator = self._start_value()
+            self.correction = [0.0, 0.0, 0.0]
+        return result
+
+    def _start_value(self):
+        return self.dco_init
 
     def _loop(self, phase_error, defect, event, gear):
         # The bit-exact loop adds the correction three words after the
@@ -393,7 +426,7 @@ class Twin:
             self.conditioned.append(y)
             self.defects.append(defect)
             dco[n] = self._timing(y, defect)
-            self.locks.append(self.plock)
+            self.locks.append(self.sync.plock)
         return dco
 
     def equalized(self):
@@ -442,12 +475,15 @@ class TwinA(Twin):
         self.integrator = self.nco_init
         self.interp = InterpLoop(self._channel_word, self.nco_init, self.nco_max, real=True)
 
+    def _start_value(self):
+        return self.nco_init
+
     def _channel_word(self, samples, edge):
         y, defect = self._condition(list(samples))
         self.conditioned.append(y)
         self.defects.append(defect)
         step, corr = self._timing(y, defect)
-        self.locks.append(self.plock)
+        self.locks.append(self.sync.plock)
         return step, corr
 
     def _loop(self, phase_error, defect, event, gear):

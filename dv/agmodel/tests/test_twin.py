@@ -6,6 +6,7 @@ from agmodel import constants as C
 from agmodel import detector as exact_detector
 from agmodel import frontend as fe
 from agmodel import mmse
+from agmodel import timing
 from agmodel import twin
 
 
@@ -83,3 +84,27 @@ def test_twin_locks_and_detects_cleanly():
     timing = frontend.timing_error().reshape(-1)
     assert np.sqrt(np.mean(timing[16000:] ** 2)) < 0.03
     assert model.lock_trace()[-1000:].all()
+
+
+def test_crossing_score_matches_the_eighth_table():
+    for a in range(-64, 0):
+        for b in range(0, 64):
+            fraction = 8.0 * abs(a) / (abs(a) + abs(b))
+            expected = timing.crossing_score(timing.crossing_fraction(a, b))
+            assert twin.crossing_score(fraction) == expected, (a, b)
+
+
+@pytest.mark.parametrize("ppm", [-40000, 40000])
+def test_twin_locks_from_4_percent_within_8000_bits(ppm):
+    channel = ch.Channel(frames=7, seed=301, snr_db=20.0, ppm=ppm)
+    real, _, _ = mmse.coefficients(channel)
+    model = twin.Twin(real)
+    frontend = fe.SyncFrontEnd(channel, real=True)
+    words = fe.run_closed_loop(
+        frontend, model.push_words, 3000, enable_edge=36, latency=model.dco_latency
+    )
+    first_row = 36 + 1 - fe.ADC_LATENCY
+    position = frontend.sample_positions()[first_row : first_row + words, 0]
+    locks = model.lock_trace()
+    assert locks[-1000:].all()
+    assert position[np.flatnonzero(locks == 0)[-1] + 1] < 8000
