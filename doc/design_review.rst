@@ -6,7 +6,9 @@ it. They worked concrete cases through it and reported the faults they
 could show. A second reading of the plan against the requirements added
 the cases R13 to R17. The redesign of the timing acquisition and lock
 detector got the same review, from the requirements and the plan of the
-change alone, which gave R18 to R26. Each row gives the failing case, its severity, the
+change alone, which gave R18 to R26. The later change of the sync
+detector to the window maximum of the pair totals was reviewed the same
+way and gave R27 to R31. Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
 of them pass.
@@ -189,7 +191,8 @@ of them pass.
      - medium
      - Blocks of 128 or 256 words only (SCORE_LOG2 is clamped to 7 and 8),
        UNLOCK_BLOCKS resets to 2.
-     - model tests of the phase score
+     - ``test-model`` (phase score and block length tests of the timing
+       model)
    * - R22
      - The mean score per crossing falls from 0.34 to near 0 with a
        residual edge offset of 2 eighths or a lower SNR, so a block below
@@ -212,18 +215,20 @@ of them pass.
      - Fixed order within a word: run trackers, phase score, sync timing.
        A clear by the sync timing wins, and a fine event or a clear
        restarts the block.
-     - model tests of a slip and a passing block in one word, and of a
-       fine event restarting the block
+     - ``test-model`` (a slip and a passing block in one word, a fine
+       event restarting the block)
    * - R25
      - In an (8T, 9T, 9T, 8T) cluster the first run of the cluster was
        compared with the fourth, which picks (9T, 8T) and shifts the
        reference by 72 eighths. Zero values of the new fields were not
        defined.
      - low
-     - The comparison uses the first run of the waiting pair. Zero counts
-       act as one, and the field ranges are stated.
-     - model tests of the cluster rule, the block length clamp and zero
-       counts
+     - The comparison used the first run of the waiting pair. The cluster
+       rule is gone with the window-maximum sync detector (R27 to R31),
+       which compares pair totals. Zero counts act as one, and the field
+       ranges are stated.
+     - ``test-model`` (block length clamp and zero counts), the lock tests
+       for the cluster case (``test-lock_random_start``)
    * - R26
      - A variant A slip test at 1.55 Gbit/s with a +4% step needs a
        spacing below the 1.0 clamp, so the loop could never relock.
@@ -279,7 +284,8 @@ of them pass.
      - Not fixed. The shifted reference costs one more fine event, as a
        9T shift does. None of the late runs of the lock tests came from
        this case.
-     - the lock tests
+     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
+       ``test-lock_random_start``
    * - R31
      - An 8T-8T data pair in the window fails SYNC_MARGIN = 8 against the
        sync in about 4% to 8% of cases at +4%, which loses the window.
@@ -289,4 +295,4 @@ of them pass.
      - low
      - No change. The figure is stated in the detector budget of the
        timing notes.
-     - the lock tests
+     - ``test-lock_random_start``, ``test-model-targets``

@@ -33,12 +33,15 @@ pclk domain                  clk domain
 - Per-lane DC offset removal and DSV-driven asymmetry compensation.
 - Envelope defect and blank detector with hysteresis and hold-off, whose
   flag freezes every loop and travels with the data to `tuser`.
-- Timing recovery from the 9T-9T sync spacing and a zero-crossing phase
-  detector over the four sample pairs of each word, with a PI loop, gear
-  shift and anti-windup. The lock detector takes phase lock from a score
-  of the crossings over blocks of words and drops it on a slip, seen on the
-  syncs, or on a sustained phase error. In variant A the loop steers the
-  NCO step and phase correction.
+- Timing recovery from the 9T-9T sync and a zero-crossing phase detector
+  over the four sample pairs of each word, with a PI loop, gear shift and
+  anti-windup. The sync is the largest pair of runs in a window of one
+  frame plus the capture range, accepted only when it leads the runner-up
+  by a programmable margin, so an 8T-8T data pair cannot pass for it at
+  any offset. The sync spacing gives the frequency error. The lock detector
+  takes phase lock from a score of the crossings over blocks of words and
+  drops it on a slip, seen on the syncs, or on a sustained phase error. In
+  variant A the loop steers the NCO step and phase correction.
 - Variant A interpolator: NCO with a clamped spacing, one to four
   positions per clock, four cubic interpolators and a regrouper that
   packs channel samples in order into full words.
@@ -68,10 +71,12 @@ with the algorithm notes in `doc/algorithms/`, the channel definitions in
 | `dv/agmodel/` | Python reference model (bit-exact and floating-point twin) for both variants, channel, front ends, MMSE, BER |
 | `dv/tb/`, `dv/dpi/` | Top-level SystemVerilog testbench for both variants and its DPI-C bridge to the model |
 | `dv/vit/`, `dv/interp/` | Unit testbenches of the Viterbi detector and the interpolator |
-| `dv/checkers/` | Bound SVA checkers |
+| `dv/checkers/` | Bound SVA checkers with the cover points of the test plan |
+| `dv/coverage/` | Coverage report and its exclusions, each with a reason |
 | `dv/mutants/` | Mutant table and script |
-| `formal/` | SymbiYosys harnesses |
-| `syn/` | Elaboration check, synthesis configurations and constraints |
+| `dv/gate/` | Reset-from-X testbench of the synthesized netlist |
+| `formal/` | SymbiYosys harnesses of the proofs, and the miters and eqy scripts of the mutant rows |
+| `syn/` | Elaboration check, synthesis configurations and constraints, the unit-by-unit layout configuration in `syn/pnr/` |
 | `sw/` | C register header |
 | `doc/` | Specification and notes |
 
@@ -90,12 +95,15 @@ make lint test elab
 | `lint` | Verilator `-Wall` and slang on both variants, Verible format check |
 | `test` | Model unit and target tests, the Viterbi and interpolator unit testbenches and every top-level test of both variants |
 | `elab` | Yosys reads both variants and checks for latches, initial values, loops, reset fan-out, undriven and multiply driven nets |
-| `formal` | Every SymbiYosys proof, in parallel: `formal-vit` (modulo metric comparison) and `formal-interp` (no drop or duplicate in the interpolator) |
+| `coverage` | Merges the line, branch and cover-point data of the last `make test` and fails below 90% or on a cover point never hit |
+| `formal` | Every SymbiYosys proof, in parallel: `formal-vit` (modulo metric comparison), `formal-interp` (no drop or duplicate in the interpolator) and `formal-regs` (status collisions of the register file) |
 | `synth-vit`, `synth-interp` | ASAP7 synthesis and timing of `ag_vit` or `ag_interp` alone |
 | `synth`, `synth-a` | ASAP7 synthesis and timing of the whole variant S or variant A design |
 | `ber`, `ber-fixed` | Variant S BER over a million bits against the floating-point twin, adapting from the reset coefficients or with fixed MMSE coefficients |
-| `ber-a` | Variant A BER over a million bits at 1.55 Gbit/s against its twin |
-| `mutants` | The mutant table, each row on its own copy of the RTL |
+| `ber-a`, `ber-a-1200`, `ber-a-800` | Variant A BER over a million bits at 1.55, 1.2 or 0.8 Gbit/s against its twin |
+| `mutants` | The mutant table, each row on its own copy of the RTL against the one test or proof that it names |
+| `pnr` | ASAP7 layout unit by unit (`UNIT=` picks one) and a check of the flow's reports, outside CI |
+| `gate` | The synthesized netlists of both variants: one top-level test with the ASAP7 cell models, and a reset from X in Icarus, outside CI |
 
 ## Results
 
