@@ -54,6 +54,10 @@ GATE_JOBS ?= 4
 GATE_TIMEOUT ?= 7200
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+# Verilator lets data pass through two chained instances of the library's
+# model of DFFASRHQNx1 in one clock edge, which Icarus does not. The Verilator
+# build reads a model of that one cell first, and the library's is ignored.
+GATE_VERILATOR_CELLS = dv/gate/ag_gate_dff.v $(GATE_CELLS)
 gate_netlist = $(SYN_WORK)/results/asap7/ag_prml_$(1)/base/1_2_yosys.v
 GATE_TEST_s := e2e_directed
 GATE_TEST_a := va_e2e_800
@@ -61,7 +65,7 @@ GATE_VARIANT_s := 0
 GATE_VARIANT_a := 1
 # The netlist gives about 500 MB of C++, which takes hours to compile with
 # optimization, so it is compiled without.
-GATE_VFLAGS = $(subst -j 0,-j $(GATE_JOBS),$(TB_VFLAGS)) -Wno-PINNOTFOUND +define+AG_TB_GATE \
+GATE_VFLAGS = $(subst -j 0,-j $(GATE_JOBS),$(TB_VFLAGS)) -Wno-PINNOTFOUND -Wno-MODDUP +define+AG_TB_GATE \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Every part runs, and the target fails if any part failed.
@@ -90,7 +94,7 @@ gate-x-s gate-x-a: gate-x-%:
 gate-e2e-s gate-e2e-a: gate-e2e-%:
 	mkdir -p $(GATE_DIR)/obj_$*
 	BUILD=$(GATE_DIR) dv/run_test.sh gate-build-$* verilator $(GATE_VFLAGS) -GVARIANT=$(GATE_VARIANT_$*) \
-		-Mdir $(GATE_DIR)/obj_$* -o ag_tb_gate $(call gate_netlist,$*) $(GATE_CELLS) \
+		-Mdir $(GATE_DIR)/obj_$* -o ag_tb_gate $(call gate_netlist,$*) $(GATE_VERILATOR_CELLS) \
 		$(TB_SOURCES) $(TB_DPI)
 	BUILD=$(GATE_DIR) dv/run_test.sh gate-$(GATE_TEST_$*) timeout $(GATE_TIMEOUT) $(GATE_DIR)/obj_$*/ag_tb_gate \
 		$(TB_RUN_ARGS) +TEST=$(GATE_TEST_$*) +SEED=$(TB_SEED_$(GATE_TEST_$*)) \
