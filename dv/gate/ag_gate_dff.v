@@ -1,4 +1,4 @@
-// Verilator model of the ASAP7 flop with asynchronous set and reset.
+// Model of the ASAP7 flop with asynchronous set and reset for the Verilator gate build.
 module DFFASRHQNx1_ASAP7_75t_R (
     QN,
     D,

@@ -17,6 +17,11 @@ module ag_gate_reset_tb;
   localparam integer CHECK_CLKS = 512;
   localparam [DATA_W-1:0] DCO_TEST_VALUE = 32'd12345;
 
+  // Variant A holds dco_word at its reset value.
+  parameter integer VARIANT = AG_VARIANT_S;
+  localparam [AG_DCO_W-1:0] DCO_EXPECTED =
+      VARIANT == AG_VARIANT_A ? AG_DCO_INIT_RESET : DCO_TEST_VALUE[AG_DCO_W-1:0];
+
   reg clk;
   reg rst_n;
   reg pclk;
@@ -153,8 +158,9 @@ module ag_gate_reset_tb;
     end
     apb_access(1'b1, AG_REG_DCO_INIT, DCO_TEST_VALUE);
     repeat (SETTLE_CLKS) @(negedge clk);
-    if (dco_word !== DCO_TEST_VALUE[AG_DCO_W-1:0]) begin
-      $display("FAIL dco_word %0d after DCO_INIT was written with %0d", dco_word, DCO_TEST_VALUE);
+    if (dco_word !== DCO_EXPECTED) begin
+      $display("FAIL dco_word %0d after DCO_INIT was written, expected %0d", dco_word,
+               DCO_EXPECTED);
       errors = errors + 1;
     end
 
@@ -172,7 +178,7 @@ module ag_gate_reset_tb;
     end
 
     if (errors == 0) $display("PASS gate reset: control outputs known for %0d cycles", CHECK_CLKS);
-    else $display("FAIL gate reset: %0d unknown samples", errors);
+    else $display("FAIL gate reset: %0d errors", errors);
     $finish;
   end
 

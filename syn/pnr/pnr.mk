@@ -86,6 +86,7 @@ gate-netlist-s gate-netlist-a: gate-netlist-%: synth-flow-%
 gate-x-s gate-x-a: gate-x-%:
 	mkdir -p $(GATE_DIR)
 	BUILD=$(GATE_DIR) dv/run_test.sh gate-x-$* sh -c 'iverilog -g2005 -I rtl/include -s ag_gate_reset_tb \
+		-Pag_gate_reset_tb.VARIANT=$(GATE_VARIANT_$*) \
 		-o $(GATE_DIR)/reset_$* dv/gate/ag_gate_reset_tb.v $(call gate_netlist,$*) $(GATE_CELLS) \
 		&& vvp -n $(GATE_DIR)/reset_$* | tee $(GATE_DIR)/reset_$*.log \
 		&& grep -q "^PASS gate reset" $(GATE_DIR)/reset_$*.log'
