@@ -390,10 +390,14 @@ meet only at the handshake, which is timed at the ports of each.
 Results
 ~~~~~~~
 
-Each row comes from ``make pnr UNIT=<unit>`` on this repository, with the
-figures that ``syn/pnr/check.tcl`` printed. Cells and area leave out taps
-and fillers and include the buffers, hold cells and clock tree that the
-flow added. Slack is in picoseconds.
+The table gives the figures that ``syn/pnr/check.tcl`` printed for each
+unit that went through the whole flow. Cells and area leave out taps and
+fillers and include the buffers, hold cells and clock tree that the flow
+added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a`` and
+``ag_apb_bridge`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
+row comes from the same flow run with the first version of the
+constraints, which times a unit with one clock exactly as the present one
+does, followed by the same check.
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +453,37 @@ flow added. Slack is in picoseconds.
      - 0
      - pass
 
-The units not in the table have not been laid out yet.
+``ag_vit`` and ``ag_lvl`` reached detailed routing but did not finish, so
+they have no row and no check result. The flow's own report after global
+routing, which estimates the wires from the global routes and takes the
+worst of both corners, gives this:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Worst setup slack after global routing
+     - Setup and hold violations after global routing
+   * - ``ag_vit``
+     - 24,391
+     - 677.8
+     - none
+   * - ``ag_lvl``
+     - 16,026
+     - 250.8
+     - none
+
+The detailed routing of ``ag_vit`` was stopped twice, once by the
+out-of-memory killer of the shared machine and once with the session that
+ran it. The routing of ``ag_lvl`` was stopped with the same session. Its
+last count of router violations was 4,461 after the first iteration, and
+that of ``ag_vit`` 1,216 after the third.
+
+``ag_tr``, ``ag_tr_a``, ``ag_regs``, ``ag_regs_a``, ``ag_interp``,
+``ag_eq_grad`` and ``ag_eq_lms`` were not laid out, and neither was the FIR
+of ``ag_eq``. The layout sign-off that the specification asks for
+therefore stands for four of the units only.
 
 Gate-level simulation
 ---------------------
@@ -461,9 +495,11 @@ fails if any of the four fails.
 
 - Reset from X (``gate-x-s``, ``gate-x-a``). The Icarus testbench
   ``dv/gate/ag_gate_reset_tb.v`` starts the netlist with every register at
-  X, holds both resets for eight ``pclk`` cycles with the ports idle, and
-  after release checks on every core clock for 512 cycles that
-  ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tuser``, ``pready``,
+  X and holds both resets for eight ``pclk`` cycles with the ports idle.
+  After release it reads ID and writes DCO_INIT through the bridge, checks
+  the ID value and ``dco_word`` (the written value in variant S, the reset
+  value in variant A), and then checks on every core clock for 512 cycles
+  that ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tuser``, ``pready``,
   ``pslverr``, ``prdata``, ``irq``, ``adc_en`` and ``dco_word`` carry no X
   or Z.
 - One top-level test against the model (``gate-e2e-s``, ``gate-e2e-a``).
@@ -476,9 +512,46 @@ checkers and the two probes of the live coefficients and levels. The
 scoreboard still compares every beat with the model, but the per-word
 comparison of the live coefficients and levels is not made. Verilator
 ignores the ``specify`` blocks of the cell models, so the run checks
-function at zero delay and says nothing about timing.
+function at zero delay and says nothing about timing. The netlist gives
+about 500 MB of C++, which is compiled without optimization, because with
+it the compile takes hours.
 
-Both reset checks pass (``make gate-x-s``, ``make gate-x-a``). A copy of
-the reset testbench that never asserts the resets reports X on every one of
-the nine outputs, so the check can fail. The top-level tests on the netlist
-have not finished yet.
+Verilator mis-schedules the library's UDP model of ``DFFASRHQNx1``, the
+flop with asynchronous set and reset. In a chain of three such flops it
+moves data through two of them on one clock edge, where Icarus moves it
+through one. The Verilator build therefore reads its own model of that
+cell (``dv/gate/ag_gate_dff.v``, set dominant as in the library table)
+ahead of the library, which Verilator then ignores. Every other cell,
+including the flop without reset, comes from the library models.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Variant S
+     - Variant A
+   * - Reset from X, ID read, DCO_INIT write (``make gate-x-s``,
+       ``make gate-x-a``)
+     - pass
+     - pass
+   * - Top-level test with the library model of every cell
+       (``make gate-e2e-s``, ``make gate-e2e-a``, before the flop model was
+       added)
+     - fail
+     - fail
+   * - Top-level test with the flop model of ``dv/gate/ag_gate_dff.v``
+     - not run
+     - not run
+
+With the library flop model, both top-level tests fail at their first APB
+write (``pslverr``), and in variant S ``dco_word`` then reads 1 while the
+block is disabled instead of DCO_INIT. The same netlist reads ID, writes
+and reads back COEF0 and DCO_INIT, and drives ``dco_word`` from DCO_INIT in
+Icarus, which points at the flop race above and not at the netlist. The
+builds with the flop model were started but stopped with the session
+before they finished, so ``make gate`` has not passed. A copy of the reset
+testbench that never asserts the resets reports X on every one of the
+nine outputs, so the reset check can fail.
