@@ -380,11 +380,11 @@ Units
 ~~~~~
 
 ``ag_eq`` is about 64,000 cells, more than one run can take, and has no
-parameter that scales it down. Until its FIR is a module of its own, we
-lay out its two sub-modules ``ag_eq_grad`` (error and gradient) and
-``ag_eq_lms`` (coefficient update). The FIR and the delay lines that stay
-in ``ag_eq`` itself were not laid out. ``ag_regs`` and ``ag_apb_bridge``
-are two runs, because the bridge is the only ``pclk`` logic and the two
+parameter that scales it down. It is laid out as its four sub-modules
+(``ag_eq_fir``, ``ag_eq_line``, ``ag_eq_grad`` and ``ag_eq_lms``), which
+hold all of its logic but a few assignments.
+
+``ag_regs`` and ``ag_apb_bridge`` are two runs, because the bridge is the only ``pclk`` logic and the two
 meet only at the handshake, which is timed at the ports of each.
 
 Results
@@ -480,10 +480,11 @@ ran it. The routing of ``ag_lvl`` was stopped with the same session. Its
 last count of router violations was 4,461 after the first iteration, and
 that of ``ag_vit`` 1,216 after the third.
 
-``ag_tr``, ``ag_tr_a``, ``ag_regs``, ``ag_regs_a``, ``ag_interp``,
-``ag_eq_grad`` and ``ag_eq_lms`` were not laid out, and neither was the FIR
-of ``ag_eq``. The layout sign-off that the specification asks for
-therefore stands for four of the units only.
+``ag_tr``, ``ag_tr_a``, ``ag_regs``, ``ag_regs_a``, ``ag_interp`` and the
+four sub-modules of ``ag_eq`` were not laid out. The layout sign-off that
+the specification asks for therefore stands for four units only. The RTL
+of ``ag_cond``, ``ag_out``, ``ag_apb_bridge`` and ``ag_vit`` has not
+changed since these runs.
 
 Gate-level simulation
 ---------------------

@@ -5,11 +5,11 @@ PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_WORK := $(abspath $(BUILD)/pnr)
 PNR_CORES ?= 4
 
-# ag_eq is laid out as its gradient and update stages until its FIR is a
-# module of its own. The bridge and the register file are separate runs. A
-# name ending in _a is the variant A build of the unit.
-PNR_UNITS := ag_cond ag_tr ag_tr_a ag_eq_grad ag_eq_lms ag_lvl ag_vit ag_out ag_out_a ag_regs \
-	ag_regs_a ag_apb_bridge ag_interp
+# ag_eq is over 40,000 cells and is laid out as its four sub-modules. The
+# bridge and the register file are separate runs. A name ending in _a is the
+# variant A build of the unit.
+PNR_UNITS := ag_cond ag_tr ag_tr_a ag_eq_fir ag_eq_line ag_eq_grad ag_eq_lms ag_lvl ag_vit \
+	ag_out ag_out_a ag_regs ag_regs_a ag_apb_bridge ag_interp
 PNR_SELECTED := $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
