@@ -384,8 +384,9 @@ parameter that scales it down. It is laid out as its four sub-modules
 (``ag_eq_fir``, ``ag_eq_line``, ``ag_eq_grad`` and ``ag_eq_lms``), which
 hold all of its logic but a few assignments.
 
-``ag_regs`` and ``ag_apb_bridge`` are two runs, because the bridge is the only ``pclk`` logic and the two
-meet only at the handshake, which is timed at the ports of each.
+``ag_regs`` and ``ag_apb_bridge`` are two runs, because the bridge is the
+only ``pclk`` logic and the two meet only at the handshake, which is timed
+at the ports of each.
 
 Results
 ~~~~~~~
