@@ -481,8 +481,8 @@ worst of both corners, gives this:
      - none
 
 The detailed routing of ``ag_vit`` was stopped twice, once by the
-out-of-memory killer of the shared machine and once with the session that
-ran it. The routing of ``ag_lvl`` was stopped with the same session. Its
+out-of-memory killer of the shared machine and once when the shell that
+ran it ended. The routing of ``ag_lvl`` ended the same way. Its
 last count of router violations was 4,461 after the first iteration, and
 that of ``ag_vit`` 1,216 after the third.
 
@@ -558,7 +558,6 @@ write (``pslverr``), and in variant S ``dco_word`` then reads 1 while the
 block is disabled instead of DCO_INIT. The same netlist reads ID, writes
 and reads back COEF0 and DCO_INIT, and drives ``dco_word`` from DCO_INIT in
 Icarus, which points at the flop race above and not at the netlist. The
-builds with the flop model were started but stopped with the session
-before they finished, so ``make gate`` has not passed. A copy of the reset
+builds with the flop model were started but did not run to the end, so ``make gate`` has not passed. A copy of the reset
 testbench that never asserts the resets reports X on every one of the
 nine outputs, so the reset check can fail.

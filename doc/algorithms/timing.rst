@@ -484,8 +484,9 @@ slips, so phase lock clears and the span over the two frames corrects the
 frequency.
 
 We do not apply the 9T lengths of the accepted pair as the coarse
-frequency estimate of the 9T frequency detector in the lead paper
-(section 2). The pair total has a standard deviation near 3.7 eighths in
+frequency estimate of the 9T frequency detector of "Parallel Data
+Extraction Architecture for High-speed Playback of High-density Optical
+Disc" (Choi), section 2. The pair total has a standard deviation near 3.7 eighths in
 144, or 2.6%, which would leave most of a 4% offset in place and add its
 own noise, while one spacing measures the frequency to 0.02%. The total is
 used only to find the sync and, through ``dev``, to check it against the

@@ -109,32 +109,36 @@ make lint test elab
 
 Figures measured on this repository at its current state, on one 8-core
 machine. Synthesis figures are after synthesis only, with ideal clocks and
-no wire load, so they are optimistic until placement and routing are run
-(`make pnr` is not set up yet).
+no wire load. The layout figures are per unit, from `make pnr`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.09e-2 against 1.09e-2 (1.00x) over 1,004,640 bits, no slip (the twin slips once on seed 101) | `make ber` |
-| The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.20e-2 (0.99x) over 1,004,640 bits, no slip (the twin slips once on seed 101) | `make ber-fixed` |
-| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.99e-3 against 9.87e-3 (1.01x) over 1,004,640 bits, no slips | `make ber-a` |
+| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.09e-2 against 1.09e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
+| The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.18e-2 (1.01x), no slip in either | `make ber-fixed` |
+| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.97e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
+| The same at 1.2 Gbit/s | within 1.5x of the twin | 3.73e-3 against 3.63e-3 (1.03x), no slip in either | `make ber-a-1200` |
+| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.72e-3 against 9.54e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 39 of 40 at 1.6, 38 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s (one run with slips after lock) | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
-| The same, variant A | every run | 20 of 20 at 0.8, 20 of 20 at 1.2, 19 of 20 at 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
-| The same with the second sync of the run wiped out, ten start points in the frame | every run | 19 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
-| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S and A | `make test-slip`, `test-va_slip` |
-| Steady-state RMS timing error | at most 3% of T | S within the target at 1.6 Gbit/s (1.3% before the sync redesign); A within the target at 0.8 and 1.2 Gbit/s and 3.08% at 1.55 Gbit/s, above it (2.9995% before the sync redesign) | `make test-timing_rms`, `test-va_timing_rms` |
+| The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
+| The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 19 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
+| The same with extreme asymmetry, and after a 2,000-bit blank | every run | every run in S and A | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
+| The same with the second sync of the run wiped out, ten start points in the frame | every run | 19 of 20 (S, 1.6 Gbit/s), 19 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
+| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 9 of 10 in A | `make test-slip`, `test-va_slip` |
+| Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.78% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +678 ps (event step of `ag_tr`), A +636 ps (level loop of `ag_lvl`) | `make synth`, `make synth-a` |
-| ACS loop slack at 2.35 ns, slow corner | one cycle | +1,129 ps (S), +1,072 ps (A), +1,113 ps alone | `make synth`, `make synth-a`, `make synth-vit` |
-| Interpolator alone at 2.35 ns | no negative slack | +370 ps, 9,026 cells | `make synth-interp` |
-| Cells, variant S | about 65,000 | 132,820 (`ag_eq` 64,327, `ag_vit` 21,529, `ag_lvl` 16,214, `ag_regs` 13,398, `ag_tr` 12,665, `ag_cond` 4,176) | `make synth` |
-| Cells, variant A | about 65,000 | 143,947 (`ag_interp` 10,242 in the top level) | `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | SYNTH_SLACK | `make synth`, `make synth-a` |
+| Cells | about 65,000 | SYNTH_CELLS | `make synth`, `make synth-a` |
+| Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
+| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | every listed control output known after a reset from X in both variants; the top-level test on the netlist has not passed (known issues) | `make gate` |
+| Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.9% of branches, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
-| Interpolator unit test | every cycle against the model | 7 of 7 cases, about 194,000 words | `make test-interp` |
-| Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded, the slowest task (order) in 487 s of wall time in the last CI run, three tasks in parallel beside the BER and mutant jobs | `make formal-vit` |
-| Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached, the longest task 23 s in the last CI run | `make formal-interp` |
-| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 30 killed by their test, 3 proved equivalent by eqy (M02, M16, M23), 1 waived (M24), 8 survive | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 630 s on 8 cores, from a clean clone | `.ci/run` |
-| Wall time of the whole CI run (with `formal`, the three BER targets and `mutants`) | about 45 minutes | 2,835 s on 8 cores, from a clean clone with an empty HOME, with `make synth` and `make synth-a` running beside its BER, formal and mutant phase | `.ci/run` |
+| Interpolator unit test | every cycle against the model | 7 of 7 cases | `make test-interp` |
+| Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
+| Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
+| Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
+| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43), 1 waived (M24) | `make mutants` |
+| Wall time of `make lint test elab` | about 10 minutes | CI_FIRST | `.ci/run` |
+| Wall time of the whole CI run | about 30 minutes | CI_WHOLE | `.ci/run` |
 
 ## Known issues
 
@@ -150,8 +154,11 @@ the build, and the test runner reads this list.
 - `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 28,382, past the bound of 8,000 bits (1 of 10 runs). The cause is not analysed yet.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - `test-model-targets` 2 of 145 cases miss the lock target. The random-start case of channel seed 1708 at +4% (variant S, 1.2 Gbit/s) locks at 8,555 bits, for the cause given under `test-lock_random_start`. The variant A case at 1.55 Gbit/s, seed 4803, +4% sets phase lock at 8,403 bits; its cause is not analysed yet. Every other variant A case also meets the RMS timing error bound over the tail of the lock run.
-- Area is far over the budget: 130,843 cells in variant S and 142,090 in variant A against about 65,000 (`make synth`, `make synth-a`). The delay lines of conditioned and equalized words and the bundle FIFO are now kept once, in `ag_eq`, and read by the filter and both loops. This took `ag_lvl` from 16,214 to 13,069 cells and left `ag_eq` at 64,335, of which 4,187 are registers. The rest of `ag_eq` is the filter (about 27,000 cells alone) and the arithmetic of the LMS.
+- Area is far over the budget: AREA_CELLS against about 65,000 (`make synth`, `make synth-a`). The delay lines of conditioned and equalized words and the bundle FIFO are now kept once, in `ag_eq`, and read by the filter and both loops. This took `ag_lvl` from 16,214 to 13,069 cells and left `ag_eq` at 64,335, of which 4,187 are registers. The rest of `ag_eq` is the filter (about 27,000 cells alone) and the arithmetic of the LMS.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
-- Placement, routing, hold and the fast corner (`make pnr`) and the gate-level run from X are not set up yet.
+- `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants) and `ag_apb_bridge` pass every check. `ag_vit` and `ag_lvl` reached global routing with no setup or hold violation (worst +678 ps and +251 ps over both corners), but their detailed routing did not finish on the loaded machine. `ag_tr`, `ag_regs`, `ag_interp` and the sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_line`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out.
+- `make gate` The reset from X in Icarus passes in both variants, but the top-level test on the netlist has not passed. In Verilator the flop model `DFFASRHQNx1` of the cell library moved data through two flops on one edge, and the first APB write of both variants returned `pslverr`. A flop model of our own (`dv/gate/ag_gate_dff.v`) is read ahead of the library, and the rebuild with it has not been run to the end. The gate netlists of the last attempt were synthesized before the final changes of `ag_tr`, `ag_eq` and `ag_lvl`.
+- The `ag_tr_chk` assertions do not yet cover the two-sync rule of the sync detector (design review R28). It has a cover point only.
+- Release 1.0 is not declared, because the layout and gate-level sign-off above are not complete.
