@@ -107,7 +107,7 @@ in the unit.
    * - ``ag_regs``
      - 13,398
      - 2,340
-     - 824.4
+     - 839.3
      -
    * - ``ag_cond``
      - 4,176
@@ -115,14 +115,14 @@ in the unit.
      - 1,208.1
      -
    * - ``ag_tr``
-     - 12,779
-     - 512
-     - 800.1
+     - 15,752
+     - 542
+     - 433.8
      -
    * - ``ag_eq``
      - 64,335
      - 4,187
-     - 838.2
+     - 852.9
      - 25,000 with LMS
    * - ``ag_lvl``
      - 13,069
@@ -130,40 +130,41 @@ in the unit.
      - 668.2
      -
    * - ``ag_vit``
-     - 22,575
+     - 25,984
      - 1,243
-     - 1,089.0
+     - 1,144.1
      - 18,000
    * - ``ag_out``
      - 152
      - 27
-     - 1,674.3
+     - 1,674.4
      -
    * - top level
      - 10
      - 4
-     - 1,554.3
+     - 1,557.6
      -
    * - Total
-     - 130,843
-     - 9,437
-     - 668.2
+     - 137,225
+     - 9,467
+     - 433.8
      - 65,000
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,093.3 ps of slack. The worst path of the design is stage 2 of
-``ag_lvl``, from the live LEVEL shift through the shifted targets into the
-sums of levels 0 and 15 (668.2 ps of slack). The event step of ``ag_tr``
-from ``q0`` through its square to ``q1`` has 800.1 ps. The coefficient
+1,144.4 ps of slack. The worst path of the design is in the sync detector
+of ``ag_tr``, from the distance of the window maximum to the distance of
+the runner-up (433.8 ps of slack). Stage 2 of ``ag_lvl``, from the live
+LEVEL shift through the shifted targets into the sums of levels 0 and 15,
+has 668.2 ps. The coefficient
 accumulators of ``ag_eq`` subtract both scaled updates before the marker
 of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
-(838.2 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
-has 824.4 ps.
+(852.9 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
+has 839.3 ps.
 
-The total is over the cell budget of the architecture by 65,843 cells.
+The total is over the cell budget of the architecture by 72,225 cells.
 ``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,335 with the LMS.
 Its 4,187 registers include the one conditioned line of 29 words and the
 one equalized line of 25 words that the gaps of variant A need. Both loops
@@ -273,12 +274,12 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - ``ag_regs``
      - 13,205
      - 2,340
-     - 906.3
+     - 920.5
      -
    * - ``ag_interp``
-     - 10,010
+     - 10,877
      - 421
-     - 760.0
+     - 811.2
      - 5,000
    * - ``ag_cond``
      - 4,176
@@ -286,14 +287,14 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 1,208.1
      -
    * - ``ag_tr``
-     - 11,492
-     - 518
-     - 834.2
+     - 14,997
+     - 564
+     - 448.8
      -
    * - ``ag_eq``
      - 64,335
      - 4,187
-     - 919.8
+     - 933.8
      - 25,000 with LMS
    * - ``ag_lvl``
      - 13,069
@@ -301,9 +302,9 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 668.2
      -
    * - ``ag_vit``
-     - 24,875
+     - 26,440
      - 1,243
-     - 1,091.9
+     - 1,102.6
      - 18,000
    * - ``ag_out``
      - 555
@@ -313,18 +314,18 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,613.5
+     - 1,616.4
      -
    * - Total
-     - 142,090
+     - 148,027
      -
-     - 668.2
+     - 448.8
      - 65,000
 
-The worst path is stage 2 of ``ag_lvl``, as in variant S. The worst path
-into ``ag_interp`` starts at the NCO step register of ``ag_tr`` and ends at
-the NCO phase register, with 760 ps of slack. The ACS loop has 1,099 ps of
-slack. ``ag_interp`` is about twice its budget, and ``ag_out``
+The worst path is in the sync detector of ``ag_tr``, as in variant S. The
+worst path into ``ag_interp`` starts at the NCO step register of ``ag_tr``
+and ends at the NCO phase register, with 811 ps of slack. The ACS loop has
+1,103 ps of slack. ``ag_interp`` is about twice its budget, and ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.
