@@ -128,7 +128,10 @@ Every run starts the design's registers from random values
      - 20 seeds at -4% and at +4% each. STATUS shows frequency and phase
        lock 8,000 bits after the channel starts, no beat of a later word
        carries NOLOCK, and the next 2,000 bits have no slip and at most 5%
-       errors against the recorded data.
+       errors against the recorded data. From the first beat of the run
+       presented without NOLOCK to the end of the run, no sampling instant
+       skips or repeats a channel bit. A run that never presents such a
+       beat fails.
    * - ``lock_lost_sync``
      - 1.6 Gbit/s at 20 dB, -4% and +4%, each from ten start points, the
        middles of ten equal slices of the frame. The channel starts that
@@ -145,6 +148,9 @@ Every run starts the design's registers from random values
        points 0, 3, 6 and 9, after them at 1, 4 and 7, and on both sides at
        2, 5 and 8. Then the checks of the lock tests, with 8,000 bits
        counted from the channel's edge 0.
+   * - ``lock_random_start_1600``
+     - As ``lock_random_start`` at 1.6 Gbit/s, with channel seeds of its
+       own.
    * - ``lock_asym``
      - The extreme asymmetry of the channel notes and its mirror at 1.2
        and 0.8 Gbit/s, each from -4% and +4% (``asym`` runs 1.6 Gbit/s),
@@ -157,7 +163,8 @@ Every run starts the design's registers from random values
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
-       lock flags by bit 8,000. After the step some sampling instant skips
+       lock flags by bit 8,000, and no slip from the first locked beat to
+       the step. After the step some sampling instant skips
        or repeats a channel bit, STATUS.PHASE_LOCK (read over APB) falls
        within 7,728 bits (four frames) of the step, INT_STATUS.LOCK_LOSS is
        set, CNT_LOCK_LOSS steps and beats after the fall carry NOLOCK. Both
@@ -461,13 +468,19 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
      - 10 seeds at -4% and at +4% each, NCO_INIT at the nominal step.
        STATUS shows frequency and phase lock 8,000 bits after the channel
        starts, and the next 2,000 bits carry no NOLOCK, no slip and at
-       most 5% errors against the recorded data.
+       most 5% errors against the recorded data. As in variant S, no slip
+       may follow the first locked beat, here counted on the model's NCO
+       positions up to 256 bits before the end of the run.
    * - ``va_lock_lost_sync``
      - As ``lock_lost_sync``, at 1.2 Gbit/s with NCO_INIT at the nominal
        step, with the bits after lock counted as in ``va_lock_1200``.
    * - ``va_lock_random_start``
      - As ``lock_random_start``, with NCO_INIT at the nominal step and the
        bits after lock counted as in ``va_lock_1200``.
+   * - ``va_lock_random_start_1550``
+     - As ``va_lock_random_start`` at 1.55 Gbit/s with channel seeds of its
+       own. The +4% runs start the NCO 4% slow on a nominal channel, as in
+       ``va_lock_1550``.
    * - ``va_lock_asym``
      - The extreme asymmetry of the channel notes and its mirror at 1.55,
        1.2 and 0.8 Gbit/s, each from -4% and +4% (at 1.55 Gbit/s +4% on

@@ -107,6 +107,17 @@ class ag_scoreboard;
   longint ber_first_sample;
   longint ber_breaks;
 
+  // slips from the first locked beat of a run
+  bit lock_watch_on;
+  int lock_run;
+  longint lock_seen_edge;  // -1 until a beat without NOLOCK is presented
+  longint lock_seen_fs;
+  longint lock_until_fs;  // instants from here on belong to a changed channel
+  longint lock_previous;
+  longint lock_instants;
+  longint lock_slips;
+  longint lock_first_slip_fs;
+
   function new(ag_regs_mirror mirror, ag_frontend front);
     regs = mirror;
     frontend = front;
@@ -189,6 +200,7 @@ class ag_scoreboard;
     if (run_word == 0) run_first_edge[run] = clock_edge;
     words[clock_edge] = record;
     measure_timing(record);
+    watch_instants(clock_edge, record);
     item.kind = ItemWord;
     item.run = run;
     item.clock_edge = clock_edge;
@@ -424,6 +436,7 @@ class ag_scoreboard;
       return;
     end
     words[capture].presented = 1'b1;
+    if (words[capture].run == run) note_locked_beat(clock_edge, tuser);
     beat.clock_edge = clock_edge;
     beat.capture = capture;
     beat.tdata = tdata;
@@ -646,6 +659,49 @@ class ag_scoreboard;
       timing_samples++;
       timing_sum += error_t;
       timing_square += error_t * error_t;
+    end
+  endfunction
+
+  // SLIPS AFTER LOCK
+  // Armed before a run starts. From the first beat of the run presented
+  // without NOLOCK, every
+  // sampling instant captured after it must fall on the bit after that of
+  // the instant before, up to until_fs. The instants are taken on the input
+  // side, so output drops do not break the sequence.
+
+  function void watch_lock(longint until_fs);
+    lock_watch_on = 1'b1;
+    lock_run = run + 1;
+    lock_seen_edge = -1;
+    lock_seen_fs = -1;
+    lock_until_fs = until_fs;
+    lock_previous = -1;
+    lock_instants = 0;
+    lock_slips = 0;
+    lock_first_slip_fs = -1;
+  endfunction
+
+  function void note_locked_beat(longint clock_edge, logic [11:0] tuser);
+    if (!lock_watch_on || run != lock_run || lock_seen_edge >= 0 || tuser[AG_TU_NOLOCK]) return;
+    lock_seen_edge = clock_edge;
+    lock_seen_fs   = frontend.channel_time_fs();
+  endfunction
+
+  function void watch_instants(longint clock_edge, ag_word_t record);
+    if (!lock_watch_on || lock_seen_edge < 0 || clock_edge <= lock_seen_edge) return;
+    if (channel == null || !record.channel || record.run != lock_run) return;
+    for (int lane = 0; lane < 4; lane++) begin
+      longint time_fs;
+      longint index;
+      time_fs = record.start_fs + lane * record.period_fs;
+      if (time_fs >= lock_until_fs) return;
+      index = bit_at(time_fs);
+      if (lock_previous >= 0 && index != lock_previous + 1) begin
+        lock_slips++;
+        if (lock_first_slip_fs < 0) lock_first_slip_fs = time_fs;
+      end
+      lock_previous = index;
+      lock_instants++;
     end
   endfunction
 

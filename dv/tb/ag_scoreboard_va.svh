@@ -256,6 +256,7 @@ class ag_scoreboard_va extends ag_scoreboard;
       return;
     end
     account_drops(beat);
+    if (beat.run == run) note_locked_beat(clock_edge, tuser);
     waiting.push_back(beat);
     process_observed();
   endfunction

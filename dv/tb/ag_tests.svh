@@ -49,6 +49,47 @@ virtual class ag_test;
     env.enable(1'b0);
     env.drain();
   endtask
+
+  // Edge that raised adc_en in the latest run, from channel edge 0
+  function longint enable_edge();
+    return env.scoreboard.run_first_edge[env.scoreboard.run] - 1 - env.frontend.channel_first_edge;
+  endfunction
+
+  // channel bit of an instant, counted from the bit at channel edge 0
+  function longint run_bit(longint time_fs);
+    return env.channel.bit_at(time_fs) - longint'(env.channel.cfg.start_bit);
+  endfunction
+
+  // NO SLIP AFTER LOCK
+  // A run that never presents a locked beat fails here as well as on its
+  // lock bound, so zero slips can never pass on their own.
+  function void check_lock_slips(string what, longint least_bits, longint lock_bit,
+                                 longint watched_bits, longint slips, longint first_slip_bit);
+    env.check(lock_bit >= 0, $sformatf("%s: no beat of the run presented without NOLOCK", what));
+    if (lock_bit < 0) return;
+    env.check(watched_bits >= least_bits, $sformatf(
+              "%s: only %0d bits watched for slips after the first locked beat at bit %0d",
+              what,
+              watched_bits,
+              lock_bit
+              ));
+    env.check(slips == 0, $sformatf(
+              "%s: %0d bit slips after the first locked beat at bit %0d, the first at bit %0d",
+              what,
+              slips,
+              lock_bit,
+              first_slip_bit
+              ));
+  endfunction
+
+  // the scoreboard's watch, variant S
+  function void check_board_lock_slips(string what, longint least_bits);
+    ag_scoreboard board;
+    board = env.scoreboard;
+    check_lock_slips(what, least_bits, board.lock_seen_edge < 0 ? -1 : run_bit(board.lock_seen_fs),
+                     board.lock_instants, board.lock_slips,
+                     board.lock_first_slip_fs < 0 ? -1 : run_bit(board.lock_first_slip_fs));
+  endfunction
 endclass
 
 // END TO END, DIRECTED
@@ -263,6 +304,7 @@ class ag_test_lock extends ag_test;
     end_fs = deadline_fs + longint'(check_bits) * cfg.bit_fs();
     board.analysis_on = 1'b1;
     board.clear_analysis(deadline_fs);
+    board.watch_lock(64'h7FFF_FFFF_FFFF_FFFF);
     env.start_run(cfg, dco_code(cfg.rate_mbps));
     run_started(cfg);
     while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
@@ -282,6 +324,7 @@ class ag_test_lock extends ag_test;
               "%s: only %0d bits compared with the true data", cfg.describe(), board.bits_counted));
     env.check(board.slips == 0, $sformatf(
               "%s: %0d bit slips after lock", cfg.describe(), board.slips));
+    check_board_lock_slips(cfg.describe(), check_bits);
     // A gross bound that separates a locked detector from a slipping one.
     // The BER target itself is the job of the BER run.
     env.check(board.bit_errors * 20 <= board.bits_counted, $sformatf(
@@ -293,6 +336,9 @@ class ag_test_lock extends ag_test;
     $display("INFO %s: %0d errors in %0d bits after %0d bits, %0d slips, alignment %0d",
              cfg.describe(), board.bit_errors, board.bits_counted, lock_at_bits, board.slips,
              board.alignment);
+    $display("INFO %s: enable at edge %0d, first locked beat at bit %0d, %0d slips after it",
+             cfg.describe(), enable_edge(), board.lock_seen_edge < 0 ? -1 : run_bit(
+             board.lock_seen_fs), board.lock_slips);
     board.analysis_on = 1'b0;
     passed = (board.errors == errors_before);
   endtask
@@ -639,11 +685,13 @@ class ag_test_slip extends ag_test;
     cfg.step_bit = step_bit;
     cfg.step_ppm = step_ppm;
     cfg.nbits = ChannelBits;
+    board.watch_lock(64'h7FFF_FFFF_FFFF_FFFF);
     env.start_run(cfg, dco_code(RateMbps));
     if (!env.channel.ok) begin
       passed = 1'b0;
       return;
     end
+    board.lock_until_fs = env.channel.bit_start_fs(step_bit);
     watch = new(env, cfg.describe());
     watch.check_locked_at(LockBits, step_bit - SettleBits, locked);
     if (!locked) begin
@@ -659,6 +707,7 @@ class ag_test_slip extends ag_test;
     watch.arm();
     watch.wait_fall(step_bit + SlipBound + LateReach);
     nolock_at_fall = board.nolock_after;
+    check_board_lock_slips({cfg.describe(), ", before the step"}, SettleBits);
     watch.check_fall(step_bit, SlipBound);
     if (watch.fall_bit >= 0) watch.wait_relock(RelockBits, watch.fall_bit + RelockBits + LateReach);
     watch.check_relock(RelockBits);

@@ -79,8 +79,9 @@ endclass
 class ag_test_lock_random_start extends ag_test_lock;
   longint enables_before;
 
-  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
-    super.new(c, a, x, s, 1200, "lock_random_start");
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               int rate = 1200, string test_name = "lock_random_start");
+    super.new(c, a, x, s, rate, test_name);
   endfunction
 
   virtual task body();
@@ -184,8 +185,9 @@ endclass
 class ag_test_va_lock_random_start extends ag_test_va_lock;
   longint enables_before;
 
-  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
-    super.new(c, a, x, s, 1200, "va_lock_random_start");
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               int rate = 1200, string test_name = "va_lock_random_start");
+    super.new(c, a, x, s, rate, test_name);
   endfunction
 
   virtual task body();
@@ -202,7 +204,7 @@ class ag_test_va_lock_random_start extends ag_test_va_lock;
         bit passed;
         cfg = ag_lock_plan::random_start(seed, rate_mbps, sign * 40000, i);
         enables_before = env.in_monitor.enables;
-        scenario_core(cfg, nco_step(rate_mbps), passed);
+        scenario_core(cfg, offset_on_nco(cfg), passed);
         runs++;
         if (!passed) failed++;
       end
@@ -322,8 +324,16 @@ class ag_test_select_lock;
         after_blank = new(c, a, x, seed);
         return after_blank;
       end
+      "lock_random_start_1600": begin
+        random_start = new(c, a, x, seed, 1600, name);
+        return random_start;
+      end
       "va_lock_random_start": begin
         va_random_start = new(c, a, x, seed);
+        return va_random_start;
+      end
+      "va_lock_random_start_1550": begin
+        va_random_start = new(c, a, x, seed, 1550, name);
         return va_random_start;
       end
       "va_lock_asym": begin

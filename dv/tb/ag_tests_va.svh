@@ -36,11 +36,6 @@ virtual class ag_test_va extends ag_test;
     env.enable(1'b1);
   endtask
 
-  // Edge that raised adc_en in the latest run, from channel edge 0
-  function longint enable_edge();
-    return env.scoreboard.run_first_edge[env.scoreboard.run] - 1 - env.frontend.channel_first_edge;
-  endfunction
-
   // CNT_DROP against the COUNT fields, after a stretch with tready high
   task check_drops(string what);
     logic [31:0] value;
@@ -166,6 +161,59 @@ virtual class ag_test_va extends ag_test;
       end
     end
     return best;
+  endfunction
+
+  // Channel samples between two bits that skip or repeat a bit, found on
+  // the model's NCO positions.
+  function longint position_slips(longint from_bit, longint to_bit, output longint first_slip);
+    ag_vec_t result;
+    bit ok;
+    longint previous;
+    longint slips;
+    env.scoreboard.flush();
+    result = ag_py::call(
+        "ag_tb_va.model_positions",
+        '{env.scoreboard.model_handle, env.scoreboard.run, 0, 2 * to_bit + 4096},
+        ok
+    );
+    env.check(ok && result.size() > 1, "model positions not available for the slip count");
+    previous = -1;
+    slips = 0;
+    first_slip = -1;
+    for (int i = 1; i < result.size(); i++) begin
+      longint index;
+      index = longint'($floor(position_bits(result[i])));
+      if (index > to_bit) break;
+      if (index < from_bit) continue;
+      if (previous >= 0 && index != previous + 1) begin
+        slips++;
+        if (first_slip < 0) first_slip = index;
+      end
+      previous = index;
+    end
+    env.check(previous >= to_bit - 64, $sformatf(
+              "model positions end at bit %0d, before bit %0d", previous, to_bit));
+    return slips;
+  endfunction
+
+  // No slip on the model's positions from the first locked beat up to a bit
+  function void check_position_lock_slips(string what, longint least_bits, longint to_bit);
+    longint lock_bit;
+    longint slips;
+    longint first_slip;
+    ag_scoreboard board;
+    board = env.scoreboard;
+    lock_bit = board.lock_seen_edge < 0 ? -1 : env.channel.bit_at(board.lock_seen_fs);
+    slips = 0;
+    first_slip = -1;
+    if (lock_bit >= 0 && to_bit > lock_bit) slips = position_slips(lock_bit, to_bit, first_slip);
+    check_lock_slips(what, least_bits,
+                     lock_bit < 0 ? -1 : lock_bit - longint'(env.channel.cfg.start_bit),
+                     to_bit - lock_bit, slips,
+                     first_slip < 0 ? -1 : first_slip - longint'(env.channel.cfg.start_bit));
+    $display("INFO %s: enable at edge %0d, first locked beat at bit %0d, %0d slips after it", what,
+             enable_edge(), lock_bit < 0 ? -1 : lock_bit - longint'(env.channel.cfg.start_bit),
+             slips);
   endfunction
 
   task stop_run_va();
@@ -472,16 +520,29 @@ class ag_test_va_lock extends ag_test_va;
   virtual task run_started(ag_channel_cfg cfg);
   endtask
 
+  // NCO_INIT of a run. An offset that takes the channel above the top rate
+  // moves to the NCO start, as in the lock tests, and the channel stays
+  // nominal.
+  function int offset_on_nco(ag_channel_cfg cfg);
+    if (longint'(cfg.rate_mbps) * (1_000_000 + cfg.ppm) <= longint'(TopRateMbps) * 1_000_000)
+      return nco_step(cfg.rate_mbps);
+    offset_on_nco =
+        int'((longint'(nco_step(cfg.rate_mbps)) * (1_000_000 + cfg.ppm) + 500_000) / 1_000_000);
+    cfg.ppm = 0;
+  endfunction
+
   // One run: lock by lock_bits from the start, then check_bits of data.
   task automatic scenario_core(ag_channel_cfg cfg, int nco_init, output bit passed);
     logic [31:0] status_value;
     longint errors_before;
     longint deadline_fs;
     longint end_fs;
+    longint last_bit;
     errors_before = env.scoreboard.errors;
     deadline_fs = longint'(lock_bits) * cfg.bit_fs();
     end_fs = deadline_fs + longint'(check_bits) * cfg.bit_fs();
     env.scoreboard.analysis_on = 1'b1;
+    env.scoreboard.watch_lock(64'h7FFF_FFFF_FFFF_FFFF);
     start_run_va(cfg, nco_init);
     run_started(cfg);
     while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
@@ -490,6 +551,10 @@ class ag_test_va_lock extends ag_test_va;
               "%s: STATUS %h, not locked after %0d bits", cfg.describe(), status_value, lock_bits));
     while (env.frontend.channel_time_fs() < end_fs) env.wait_edges(16);
     env.wait_edges(2 * AG_LAT_S + 16);
+
+    // The model places the last samples of a run some words behind the
+    // channel, so the slip watch ends 256 bits short of it.
+    last_bit = env.channel.bit_at(env.frontend.channel_time_fs()) - 256;
     stop_run_va();
     env.scoreboard.analysis_on = 1'b0;
     count_true_data(longint'(cfg.start_bit) + lock_bits);
@@ -499,10 +564,11 @@ class ag_test_va_lock extends ag_test_va;
               "%s: %0d bits with NOLOCK after %0d bits", cfg.describe(), true_nolock, lock_bits));
     env.check(true_slips == 0, $sformatf("%s: %0d bit slips after lock", cfg.describe(), true_slips
               ));
+    check_position_lock_slips(cfg.describe(), check_bits * 8 / 10, last_bit);
     env.check(true_errors * 20 <= true_bits, $sformatf(
               "%s: %0d bit errors in %0d bits after lock", cfg.describe(), true_errors, true_bits));
-    $display("INFO %s: %0d errors in %0d bits after %0d bits, %0d slips, STATUS %h",
-             cfg.describe(), true_errors, true_bits, lock_bits, true_slips, status_value);
+    $display("INFO %s: %0d errors in %0d bits after %0d bits, %0d slips, STATUS %h, NCO_INIT %0d",
+             cfg.describe(), true_errors, true_bits, lock_bits, true_slips, status_value, nco_init);
     passed = (env.scoreboard.errors == errors_before);
   endtask
 
@@ -1037,35 +1103,6 @@ class ag_test_va_slip extends ag_test_va;
     return count;
   endfunction
 
-  // Channel samples between two bits that skip or repeat a bit, found on
-  // the model's NCO positions.
-  function longint position_slips(longint from_bit, longint to_bit);
-    ag_vec_t result;
-    bit ok;
-    longint previous;
-    longint slips;
-    env.scoreboard.flush();
-    result = ag_py::call(
-        "ag_tb_va.model_positions",
-        '{env.scoreboard.model_handle, env.scoreboard.run, 0, 2 * to_bit + 4096},
-        ok
-    );
-    env.check(ok && result.size() > 1, "model positions not available for the slip count");
-    previous = -1;
-    slips = 0;
-    for (int i = 1; i < result.size(); i++) begin
-      longint index;
-      index = longint'($floor(position_bits(result[i])));
-      if (index > to_bit) break;
-      if (index < from_bit) continue;
-      if (previous >= 0 && index != previous + 1) slips++;
-      previous = index;
-    end
-    env.check(previous >= to_bit - 64, $sformatf(
-              "model positions end at bit %0d, before bit %0d", previous, to_bit));
-    return slips;
-  endfunction
-
   task automatic scenario(int rate_mbps, int unsigned channel_seed, int step_bit, int step_ppm,
                           output bit passed);
     ag_channel_cfg cfg;
@@ -1075,12 +1112,14 @@ class ag_test_va_slip extends ag_test_va;
     longint nolock_at_fall;
     longint slip_end;
     longint slips;
+    longint first_slip;
     errors_before = env.scoreboard.errors;
     cfg = new(channel_seed, rate_mbps, 0);
     cfg.step_bit = step_bit;
     cfg.step_ppm = step_ppm;
     cfg.nbits = ChannelBits;
     env.scoreboard.analysis_on = 1'b1;
+    env.scoreboard.watch_lock(64'h7FFF_FFFF_FFFF_FFFF);
     start_run_va(cfg, nco_step(rate_mbps));
     if (!env.channel.ok) begin
       passed = 1'b0;
@@ -1107,7 +1146,8 @@ class ag_test_va_slip extends ag_test_va;
                 "%s: no beat presented after the fall of PHASE_LOCK carried NOLOCK", cfg.describe()
                 ));
     slip_end = watch.bit_now() - 256;
-    slips = position_slips(step_bit, slip_end);
+    slips = position_slips(step_bit, slip_end, first_slip);
+    check_position_lock_slips({cfg.describe(), ", before the step"}, SettleBits, step_bit - 1);
     env.check(slips > 0, $sformatf(
               "%s: no model NCO position skipped or repeated a bit between the step and bit %0d",
               cfg.describe(),

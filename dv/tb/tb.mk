@@ -44,7 +44,7 @@ TB_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
-	lock_random_start lock_asym lock_after_blank \
+	lock_random_start lock_random_start_1600 lock_asym lock_after_blank \
 	timing_rms latency backpressure commit blank asym reset apb_errors \
 	adapt_asym adapt_commit adapt_restart \
 	status_counters status_snapshot status_quality status_reset \
@@ -54,7 +54,7 @@ TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_l
 TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lane va_lock_800 va_lock_1200 \
 	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset \
 	va_status_counters va_status_snapshot va_status_quality va_status_reset cov_va_slow \
-	va_lock_random_start va_lock_asym va_lock_after_blank
+	va_lock_random_start va_lock_random_start_1550 va_lock_asym va_lock_after_blank
 
 .PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
 	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
@@ -111,6 +111,7 @@ TB_SEED_apb_errors := 14
 TB_SEED_slip := 15
 TB_SEED_lock_lost_sync := 16
 TB_SEED_lock_random_start := 17
+TB_SEED_lock_random_start_1600 := 71
 TB_SEED_lock_asym := 18
 TB_SEED_lock_after_blank := 19
 TB_SEED_adapt_asym := 21
@@ -146,6 +147,7 @@ TB_SEED_va_status_quality := 58
 TB_SEED_va_status_reset := 59
 TB_SEED_cov_va_slow := 63
 TB_SEED_va_lock_random_start := 56
+TB_SEED_va_lock_random_start_1550 := 72
 TB_SEED_va_lock_asym := 57
 TB_SEED_va_lock_after_blank := 58
 
