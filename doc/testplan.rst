@@ -703,11 +703,18 @@ Decisions
 - The lock tests offset the channel rate and start the DCO at the nominal
   code of the rate.
 - The model target tests (``make test-model-targets``) run the channels of
-  ``lock_random_start``, ``lock_asym``, ``lock_after_blank`` and their
-  variant A twins on the bit-exact model alone, with CTRL.ENABLE at a
-  fixed edge (36 in variant S, 42 in variant A). The testbench raises it
-  at the edge its APB access gives, so the two can lock at different
-  points, and a late lock in one need not show in the other.
+  ``lock_random_start``, ``lock_random_start_1600``, ``lock_asym``,
+  ``lock_after_blank`` and their variant A twins on the bit-exact model
+  alone, with CTRL.ENABLE at a fixed edge (36 in variant S, 42 in variant
+  A). The testbench raises it at the edge its APB access gives, so the two
+  can lock at different points, and a late lock in one need not show in
+  the other.
+- Testbench runs that miss the lock target or slip after lock are also
+  named model cases (``lock_1600-seed305-minus4`` and so on), with the
+  enable edge of the testbench log and, in variant A, the NCO_INIT that the
+  testbench rounds. They check the lock bound, no slip from the first lock
+  to bit 10,000 and, for ``va_slip-seed5403-minus1``, the fall within 7,728
+  bits of the step and the relock within 8,000 bits of the fall.
 - The register mirror takes the reset values of LOCK_CFG and LOCK_TIME
   from the field tables of the timing notes.
 - Bits are compared with the recorded data after one alignment shift per

@@ -19,9 +19,11 @@ BLANK_BITS = 2000
 EXTREME = (0.25, 0.2)
 SEED = {
     "lock_random_start": 17,
+    "lock_random_start_1600": 71,
     "lock_asym": 18,
     "lock_after_blank": 19,
     "va_lock_random_start": 56,
+    "va_lock_random_start_1550": 72,
     "va_lock_asym": 57,
     "va_lock_after_blank": 58,
 }
@@ -71,7 +73,7 @@ def _cases(name, rates):
     seed = SEED[name]
     result = []
     for rate_index, rate in enumerate(rates):
-        if name.endswith("random_start"):
+        if "random_start" in name:
             found = [random_start_case(seed, i, ppm) for i in range(STARTS) for ppm in (-40000, 40000)]
         elif name.endswith("asym"):
             found = [asym_case(seed, rate_index, i) for i in range(4)]
@@ -88,6 +90,12 @@ CASES_S = _cases("lock_random_start", [1200]) + _cases("lock_asym", [1200, 800])
 CASES_A = _cases("va_lock_random_start", [1200]) + _cases("va_lock_asym", [1550, 1200, 800]) + _cases(
     "va_lock_after_blank", [1200])
 
+# New random-start seeds at the top rate of each variant
+CASES_S_1600 = _cases("lock_random_start_1600", [1600])
+CASES_A_1550 = _cases("va_lock_random_start_1550", [1550])
+for _case in CASES_A_1550:
+    _case["testbench_nco"] = True
+
 
 def _channel(case, ppm, bits):
     rate = case["rate"] * 1_000_000
@@ -95,7 +103,8 @@ def _channel(case, ppm, bits):
     first = case.get("start_bit", 0)
     return ch.Channel(frames=(first + bits) // FRAME_BITS + 3, seed=case["seed"], snr_db=20.0, rate=rate,
                       ppm=ppm, start_fs=first * period, pairs=case.get("pairs", []),
-                      defects=case.get("defects", []),
+                      defects=case.get("defects", []), step_bit=case.get("step_bit", 0),
+                      step_ppm=case.get("step_ppm", 0),
                       mark_asymmetry=case.get("mark_asymmetry", 0.05),
                       amplitude_asymmetry=case.get("amplitude_asymmetry", 0.05))
 
@@ -108,10 +117,12 @@ def _settled(flag, position):
     return float(position[0 if cleared.size == 0 else int(cleared[-1]) + 1])
 
 
-def lock_time_s(case):
-    """Channel bits from channel edge 0 to lock of both flags, variant S."""
-    bits = case["deadline"] + 4000
+def lock_trace_s(case):
+    """Both lock flags of every word of a variant S run, and the channel
+    position in bits of every sample of it from channel edge 0."""
+    bits = case.get("bits", case["deadline"] + 4000)
     init = dco_code(case["rate"])
+    enable = case.get("enable", ENABLE_EDGE)
     channel = _channel(case, case["ppm"], bits)
     front = fe.SyncFrontEnd(channel, dco_reset=init)
     model = StreamModel({"DCO_INIT": init})
@@ -124,25 +135,49 @@ def lock_time_s(case):
         return out["dco"]
 
     words = bits // 4
-    fe.run_closed_loop(front, controller, words, enable_edge=ENABLE_EDGE, latency=OFFSET_DCO, dco_init=init)
-    first_row = ENABLE_EDGE + 1 - fe.ADC_LATENCY
-    position = front.sample_positions()[first_row : first_row + words, 0] - case.get("start_bit", 0)
+    fe.run_closed_loop(front, controller, words, enable_edge=enable, latency=OFFSET_DCO, dco_init=init)
+    first_row = enable + 1 - fe.ADC_LATENCY
+    position = front.sample_positions()[first_row : first_row + words] - case.get("start_bit", 0)
     both = np.concatenate([o["freq_lock"] & o["phase_lock"] for o in outs])[:words]
-    return _settled(both, position)
+    return both, position.reshape(-1)
 
 
-def lock_time_a(case):
-    """Channel bits from channel edge 0 to phase lock, variant A."""
+def lock_time_s(case):
+    """Channel bits from channel edge 0 to lock of both flags, variant S."""
+    both, position = lock_trace_s(case)
+    return _settled(both, position[::4])
+
+
+def bench_start_point(rate_mbps, ppm):
+    """Channel offset and NCO_INIT as the variant A testbench rounds them.
+
+    The model's start_point divides the rate by the offset, the testbench
+    multiplies its nominal step, and above the top rate the two differ by
+    one step code.
+    """
+    step = (16384 * 1600 + rate_mbps // 2) // rate_mbps
+    if rate_mbps * (1_000_000 + ppm) <= 1550 * 1_000_000:
+        return ppm, step
+    return 0, (step * (1_000_000 + ppm) + 500_000) // 1_000_000
+
+
+def lock_trace_a(case):
+    """Phase lock of every channel word of a variant A run, and the channel
+    position in bits of every channel sample from channel edge 0."""
     from agmodel.ber import ExactRunnerA, reset_coefficients
 
-    bits = case["deadline"] + 4000
+    bits = case.get("bits", case["deadline"] + 4000)
     rate = case["rate"] * 1_000_000
-    channel_ppm, nco_init = start_point(rate, case["ppm"])
+    enable = case.get("enable", ENABLE_EDGE_A)
+    if case.get("testbench_nco"):
+        channel_ppm, nco_init = bench_start_point(case["rate"], case["ppm"])
+    else:
+        channel_ppm, nco_init = start_point(rate, case["ppm"])
     channel = _channel(case, channel_ppm, int(bits * 1.05))
     _, integers = reset_coefficients()
     runner = ExactRunnerA(integers, {"NCO_INIT": nco_init})
     front = fe.FixedFrontEnd(channel)
-    front.capture(ENABLE_EDGE_A + 1)
+    front.capture(enable + 1)
     runner.start()
     words = bits // 4
     lock = []
@@ -150,9 +185,24 @@ def lock_time_a(case):
         runner(front.capture(256))
         lock = runner.lock_trace()
     positions = np.asarray(runner.sample_positions()[: 4 * words], dtype=float)
-    time_fs = (4 * (ENABLE_EDGE_A - 1) + positions / ONE) * 625000
-    position = time_fs / ch.bit_period_fs(rate, channel_ppm)
-    return _settled(np.asarray(lock[:words]), position[::4])
+    time_fs = (4 * (enable - 1) + positions / ONE) * 625000
+    position = channel.bit_position(time_fs) - case.get("start_bit", 0)
+    return np.asarray(lock[:words]), position
+
+
+def lock_time_a(case):
+    """Channel bits from channel edge 0 to phase lock, variant A."""
+    lock, position = lock_trace_a(case)
+    return _settled(lock, position[::4])
+
+
+def slips_after(position, first, last=None):
+    """Samples from sample first on, before channel bit last, whose bit is
+    not the one after the bit of the sample before."""
+    bits = np.floor(position[first:]).astype(np.int64)
+    if last is not None:
+        bits = bits[bits < last]
+    return int(np.count_nonzero(np.diff(bits) != 1))
 
 
 @pytest.mark.target
@@ -169,7 +219,113 @@ def test_target_lock_cases_a(case):
     assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
 
 
+@pytest.mark.target
+@pytest.mark.parametrize("case", CASES_S_1600, ids=case_id)
+def test_target_lock_cases_s_1600(case):
+    lock = lock_time_s(case)
+    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", CASES_A_1550, ids=case_id)
+def test_target_lock_cases_a_1550(case):
+    lock = lock_time_a(case)
+    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+
+
+# NAMED CASES
+# Testbench runs that miss the lock target or slip after lock, each with
+# the enable edge of its testbench log. The lost-sync runs blank 480 bits
+# from 224 bits ahead of the second sync after word 0.
+CHECK_BITS = 2000  # bits after the lock bound that the lock tests compare
+SLIP_BOUND = 7728  # step to the fall of phase lock, four frames
+HOLD_BITS = 4000
+
+
+def _named(name, rate, seed, ppm, enable, **extra):
+    case = {"name": name, "rate": rate, "seed": seed, "ppm": ppm, "enable": enable,
+            "deadline": LOCK_BITS, "bits": LOCK_BITS + CHECK_BITS + 256}
+    case.update(extra)
+    return case
+
+
+NAMED_S = [
+    _named("lock_1600-seed305-minus4", 1600, 305, -40000, 44),
+    _named("lock_1200-seed400-plus4", 1200, 400, 40000, 41),
+    _named("lock_1200-seed409-plus4", 1200, 409, 40000, 38),
+    _named("lock_800-seed502-plus4", 800, 502, 40000, 25),
+    _named("lock_800-seed505-plus4", 800, 505, 40000, 25),
+    _named("lock_lost_sync-seed1608-minus4", 1600, 1608, -40000, 40, start_bit=1488,
+           defects=[ch.blank_burst(3640, 480)]),
+    _named("lock_random_start-seed1708-plus4", 1200, 1708, 40000, 34,
+           start_bit=start_bit(17, 8), pairs=pairs(8)),
+]
+NAMED_A = [
+    _named("va_lock_lost_sync-seed5505-minus4", 1200, 5505, -40000, 50, start_bit=947,
+           defects=[ch.blank_burst(3640, 480)], testbench_nco=True),
+    _named("va_lock_1550-seed4803-plus4", 1550, 4803, 40000, 42, testbench_nco=True),
+]
+SLIP_STEP = 12000 + 3 * 483  # fourth seed of va_slip
+NAMED_SLIP_A = _named("va_slip-seed5403-minus1", 1200, 5403, 0, 50, step_bit=SLIP_STEP,
+                      step_ppm=-10000, testbench_nco=True,
+                      bits=SLIP_STEP + SLIP_BOUND + LOCK_BITS + HOLD_BITS)
+
+
+def _first_set(flag):
+    found = np.flatnonzero(flag)
+    return None if found.size == 0 else int(found[0])
+
+
+def _check_named(flag, position, case):
+    lock = _settled(flag, position[::4])
+    first = _first_set(flag)
+    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+    slips = slips_after(position, 4 * first, case["deadline"] + CHECK_BITS)
+    assert slips == 0, "%d slips after the first lock at bit %.0f" % (slips, position[4 * first])
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", NAMED_S, ids=lambda case: case["name"])
+def test_target_named_case_s(case):
+    _check_named(*lock_trace_s(case), case)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", NAMED_A, ids=lambda case: case["name"])
+def test_target_named_case_a(case):
+    _check_named(*lock_trace_a(case), case)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", [NAMED_SLIP_A], ids=lambda case: case["name"])
+def test_target_named_slip_case_a(case):
+    lock, position = lock_trace_a(case)
+    step = case["step_bit"]
+    start = position[::4]
+    before = start < step
+
+    # lock before the step, and no slip up to it
+    first = _first_set(lock[before])
+    assert first is not None, "no phase lock before the step at bit %d" % step
+    settled = _settled(lock[before], start[before])
+    assert settled is not None and settled <= case["deadline"], "lock at %s bits" % settled
+    slips = slips_after(position, 4 * first, step)
+    assert slips == 0, "%d slips between the first lock at bit %.0f and the step" % (
+        slips, start[first])
+
+    # fall within the slip bound, relock within the lock bound of the fall
+    after = np.flatnonzero(~before & (lock == 0))
+    assert after.size > 0, "phase lock never falls after the step at bit %d" % step
+    fall = float(start[after[0]])
+    assert fall <= step + SLIP_BOUND, "phase lock falls at bit %.0f, step at bit %d" % (fall, step)
+    relock = _settled(lock, start)
+    assert relock is not None, "no relock after the fall at bit %.0f" % fall
+    assert relock - fall <= LOCK_BITS, "relock at bit %.0f, fall at bit %.0f" % (relock, fall)
+
+
 def test_plan_of_the_cases():
     assert all(0 <= start_bit(seed, i) < FRAME_BITS for seed in SEED.values() for i in range(STARTS))
     assert pairs(0) == [-1, -2, -3] and pairs(1) == [1, 2, 3] and pairs(2) == [-1, 1, -2, 2, -3, 3]
     assert len(CASES_S) == 20 + 8 + 8 and len(CASES_A) == 20 + 12 + 8
+    assert len(CASES_S_1600) == 20 and len(CASES_A_1550) == 20
+    assert bench_start_point(1550, 40000) == (0, 17590) and bench_start_point(1200, -40000) == (-40000, 21845)
