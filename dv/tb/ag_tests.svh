@@ -89,6 +89,9 @@ virtual class ag_test;
     check_lock_slips(what, least_bits, board.lock_seen_edge < 0 ? -1 : run_bit(board.lock_seen_fs),
                      board.lock_instants, board.lock_slips,
                      board.lock_first_slip_fs < 0 ? -1 : run_bit(board.lock_first_slip_fs));
+    $display("INFO %s: enable at edge %0d, first locked beat at bit %0d, %0d slips after it", what,
+             enable_edge(), board.lock_seen_edge < 0 ? -1 : run_bit(board.lock_seen_fs),
+             board.lock_slips);
   endfunction
 endclass
 
@@ -336,9 +339,6 @@ class ag_test_lock extends ag_test;
     $display("INFO %s: %0d errors in %0d bits after %0d bits, %0d slips, alignment %0d",
              cfg.describe(), board.bit_errors, board.bits_counted, lock_at_bits, board.slips,
              board.alignment);
-    $display("INFO %s: enable at edge %0d, first locked beat at bit %0d, %0d slips after it",
-             cfg.describe(), enable_edge(), board.lock_seen_edge < 0 ? -1 : run_bit(
-             board.lock_seen_fs), board.lock_slips);
     board.analysis_on = 1'b0;
     passed = (board.errors == errors_before);
   endtask
