@@ -789,6 +789,15 @@ def test_marked_word_uses_committed_gains():
     assert other.integrator == BASE + 3 * 65536
 
 
+def test_dco_word_drops_the_integrator_fraction():
+    loop = _locked(6)
+    loop.integrator = BASE + 0xC000
+    dco = [loop.step(QUIET)["dco"] for _ in range(8)]
+    assert dco == [15000] * 8
+    # P = 3 * 2 codes at KP_TRK = 7 on the code of the integrator alone
+    assert loop.step([5, -10, 30, 30])["dco"] == 15006
+
+
 def test_clamps_and_flags():
     low = TimingLoop(dco_init=100, dco_min=1875).run(np.zeros((2, 4), dtype=np.int64))
     assert low["clamp_min"].tolist() == [1, 0] and (low["dco"] == 1875).all()
@@ -818,12 +827,12 @@ def dco_code(rate_mbps):
     return (rate_mbps * 1000 - 640_000 + 32) // 64
 
 
-def lock_run(rate_mbps, channel_seed, ppm, bits=12000, enable_edge=ENABLE_EDGE):
+def lock_run(rate_mbps, channel_seed, ppm, bits=12000, enable_edge=ENABLE_EDGE, tail_words=1000):
     """One lock scenario of the testbench: the channel starts with a sync at
     channel edge 0 and DCO_INIT is the nominal code. Returns the lock times
     in channel bits from channel edge 0 (None when the flag is not set at
     the end), taken at the point after which the flag stays set, and the
-    RMS timing error of the last 1,000 words."""
+    RMS timing error of the last tail_words words."""
     from agmodel import channel as ch
     from agmodel import frontend as fe
 
@@ -856,7 +865,7 @@ def lock_run(rate_mbps, channel_seed, ppm, bits=12000, enable_edge=ENABLE_EDGE):
         cleared = np.flatnonzero(flag == 0)
         first = 0 if cleared.size == 0 else int(cleared[-1]) + 1
         times[name] = float(position[first])
-    tail = front.timing_error()[first_row : first_row + words][-1000:]
+    tail = front.timing_error()[first_row : first_row + words][-tail_words:]
     times["rms"] = float(np.sqrt(np.mean(tail**2)))
     return times
 
