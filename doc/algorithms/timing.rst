@@ -601,6 +601,18 @@ units of 2^-18. ``q1`` adds the second-order term of ``r/(1+r)``, which
 leaves about 0.006% from a 4% error. The DCO runs at 64 kHz times ``(10000
 + code)``, so ``q2`` is the correction in 2^-16 codes.
 
+The steps follow the measured spacing closely. For a spacing of -528
+eighths at code 8,750 they add 662.0 codes, against 663.2 for an exact
+correction. A correction that falls well short therefore comes from the
+spacing. Channel seed 409 at 1.2 Gbit/s and +4% is such a case
+(``lock_study`` with CTRL.ENABLE at edge 27, locked at 8,894 bits). The pair
+of the second 9T run of its second sync and the 8T run after it reads 74
+and 65 eighths and beats the sync itself at 62 and 74, so the first spacing
+reads -528 eighths where the channel gives -595. The event leaves the
+integrator at code 9,410 against the 9,500 needed, the shifted reference
+doubles the next spacing error to -137 (the frequency alone leaves -74),
+and a third event (+60) is needed.
+
 Loop filter and DCO word
 ------------------------
 
@@ -635,6 +647,81 @@ KP gives 2^(8-KP) codes per eighth of error and KI gives 2^-KI codes per
 eighth per word. One code is 4e-5 of the frequency at 1.6 GHz and 8e-5 at
 0.8 GHz, so the loop gain in phase doubles from the top rate to the bottom
 one.
+
+The DCO word drops the fraction of ``I + P(n)``. Variant A carries the
+fraction of its spacing into the next word (interpolator notes), and we
+measured the same carry in variant S with the reset gains. It left the lock
+times as they were and raised the timing error at every rate, so variant S
+keeps the truncation. With the fraction dropped, a small move of the
+integrator reaches the DCO only when it crosses a code, and we take the
+weaker integral path for small errors to be why the truncated loop is
+quieter. With the carry, KP_TRK = 6 or KI_TRK = 10 did not help. On the
+same eight channel seeds at 1.6 Gbit/s, run by ``lock_run`` with 32,000
+bits and ``tail_words`` = 4,000, they gave medians of 2.7% and 2.8% of *T*
+and a largest run of 3.7% and 6.4%, against 2.7% and 3.1% with the reset
+gains and 1.5% and 2.0% with the fraction dropped.
+
+The figures of both choices are below. The model lock runs are
+``lock_study`` with CTRL.ENABLE at edges 26, 31, 36, 41 and 46 (200 runs per
+rate). The model timing error is ``lock_run`` with 64,000 bits and
+``tail_words`` = 8,000 on channel seeds 100 · *s* + *i*, *i* = 0 to 3, at
++4% and -4% (eight runs per rate, the last 32,000 samples).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Rate
+     - Fraction dropped
+     - Fraction carried
+   * - Model, both flags within 8,000 bits
+     - 1.6 Gbit/s
+     - 194 of 200
+     - 196 of 200
+   * - Model, both flags within 8,000 bits
+     - 1.2 Gbit/s
+     - 194 of 200
+     - 195 of 200
+   * - Model, both flags within 8,000 bits
+     - 0.8 Gbit/s
+     - 193 of 200
+     - 195 of 200
+   * - Model, timing error, median and largest
+     - 1.6 Gbit/s
+     - 1.5%, 2.3%
+     - 2.3%, 3.3%
+   * - Model, timing error, median and largest
+     - 1.2 Gbit/s
+     - 1.4%, 2.5%
+     - 2.0%, 2.7%
+   * - Model, timing error, median and largest
+     - 0.8 Gbit/s
+     - 1.9%, 2.3%
+     - 2.1%, 2.5%
+   * - ``make test-timing_rms``
+     - 1.6 Gbit/s
+     - 1.29%
+     - 1.47%
+   * - ``make test-lock_1600``
+     - 1.6 Gbit/s
+     - 39 of 40
+     - 39 of 40
+   * - ``make test-lock_1200``
+     - 1.2 Gbit/s
+     - 38 of 40
+     - 38 of 40
+   * - ``make test-lock_800``
+     - 0.8 Gbit/s
+     - 39 of 40
+     - 40 of 40
+   * - ``make test-slip``, phase lock falls after the step
+     - 1.6 Gbit/s
+     - 8 of 8, within 5,778 bits
+     - 8 of 8, within 5,778 bits
+
+The median lock time of the model runs moved by at most one bit at every
+rate. Of the late model runs, 3 with the fraction dropped and 5 with it
+carried had not locked at 12,000 bits.
 
 ``tr_dco_word`` loads ``dco``. ``tr_clamp_min`` is high for the cycle after
 a load in which ``raw < DCO_MIN``, and ``tr_clamp_max`` for one in which
