@@ -39,10 +39,9 @@ module ag_tb_top #(
       .irq          (core_if.irq)
   );
 
-`ifndef AG_TB_GATE
+  // Synthesis keeps every unit as a module, so these ports also exist in the netlist.
   assign probe_if.coef_live   = dut.u_eq.eq_coef_live;
   assign probe_if.levels_live = dut.u_lvl.lvl_levels;
-`endif
 `else
   // Front-end build: no device, the DCO word comes from the testbench.
   assign core_if.adc_en = 1'b0;
@@ -62,10 +61,7 @@ module ag_tb_top #(
   initial begin
     ag_test test;
     int status;
-    // A netlist has no probes, so the live-state comparison is left out.
-`ifndef AG_TB_GATE
     ag_probe::vif = probe_if;
-`endif
     ag_build::variant = VARIANT;
     test = ag_test_select::create(core_if, apb_if, axis_if);
     if (test == null) begin

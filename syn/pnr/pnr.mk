@@ -47,25 +47,28 @@ pnr-unit:
 
 # GATE LEVEL
 # The netlists are those of make synth and make synth-a, simulated with the
-# ASAP7 cell models. The top-level test runs without the bound checkers and
-# the probes, which name RTL internals.
+# ASAP7 cell models. The top-level test runs without the bound checkers,
+# which name RTL internals.
 GATE_DIR := $(abspath $(BUILD)/gate)
-GATE_JOBS ?= 4
+GATE_JOBS ?= 3
 GATE_TIMEOUT ?= 7200
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
-# Verilator lets data pass through two chained instances of the library's
-# model of DFFASRHQNx1 in one clock edge, which Icarus does not. The Verilator
-# build reads a model of that one cell first, and the library's is ignored.
-GATE_VERILATOR_CELLS = dv/gate/ag_gate_dff.v $(GATE_CELLS)
+# Verilator misorders the library's UDP flop models, whose clock and data
+# reach the table through the delayed signals of $setuphold, and data then
+# crosses two flops on one edge. The Verilator build reads plain models of
+# the two flops that synthesis uses, and the library's are ignored.
+GATE_VERILATOR_CELLS = dv/gate/ag_gate_dff.v dv/gate/ag_gate_dffq.v $(GATE_CELLS)
 gate_netlist = $(SYN_WORK)/results/asap7/ag_prml_$(1)/base/1_2_yosys.v
 GATE_TEST_s := e2e_directed
 GATE_TEST_a := va_e2e_800
 GATE_VARIANT_s := 0
 GATE_VARIANT_a := 1
-# The netlist gives about 500 MB of C++, which takes hours to compile with
-# optimization, so it is compiled without.
-GATE_VFLAGS = $(subst -j 0,-j $(GATE_JOBS),$(TB_VFLAGS)) -Wno-PINNOTFOUND -Wno-MODDUP +define+AG_TB_GATE \
+# Coverage is left out, since the netlist is not measured and its counters
+# would sit in every cell. The C++ of the netlist (about 80 MB) is compiled
+# without optimization to keep the build short, and the test still runs in
+# under a minute.
+GATE_VFLAGS = $(subst -j 0,-j $(GATE_JOBS),$(filter-out $(COV_FLAGS),$(TB_VFLAGS))) -Wno-PINNOTFOUND -Wno-MODDUP \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Every part runs, and the target fails if any part failed.
