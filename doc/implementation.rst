@@ -511,29 +511,39 @@ fails if any of the four fails.
   ``pslverr``, ``prdata``, ``irq``, ``adc_en`` and ``dco_word`` carry no X
   or Z.
 - One top-level test against the model (``gate-e2e-s``, ``gate-e2e-a``).
-  The Verilator testbench is built on the netlist with ``AG_TB_GATE``
-  defined: ``e2e_directed`` in variant S and ``va_e2e_800`` in variant A,
-  with their usual seeds.
+  The Verilator testbench is built on the netlist and runs
+  ``e2e_directed`` in variant S and ``va_e2e_800`` in variant A, with
+  their usual seeds and with every register starting from a random value.
 
-The netlist has no RTL internals, so the gate build leaves out the bound
-checkers and the two probes of the live coefficients and levels. The
-scoreboard still compares every beat with the model, but the per-word
-comparison of the live coefficients and levels is not made. Verilator
+Synthesis keeps every unit as a module with its RTL ports, so the probes
+of the live coefficients and levels reach the netlist unchanged. In
+variant S the scoreboard compares them with the model on every word, as
+in the RTL run. The bound checkers name signals inside the units and are
+left out, and so is coverage, since the netlist is not measured. Verilator
 ignores the ``specify`` blocks of the cell models, so the run checks
-function at zero delay and says nothing about timing. The netlist gives
-about 500 MB of C++, which is compiled without optimization, because with
-it the compile takes hours.
+function at zero delay and says nothing about timing.
 
-Verilator mis-schedules the library's UDP model of ``DFFASRHQNx1``, the
-flop with asynchronous set and reset. In a chain of three such flops it
-moves data through two of them on one clock edge, where Icarus moves it
-through one. The Verilator build therefore reads its own model of that
-cell (``dv/gate/ag_gate_dff.v``, set dominant as in the library table)
-ahead of the library, which Verilator then ignores. Every other cell,
-including the flop without reset, comes from the library models.
+The library models its flops with UDP tables whose clock and data come
+through the delayed signals of ``$setuphold``. Verilator misorders these,
+and in a chain of three flops data crosses two of them on one clock edge,
+where Icarus moves it through one. This holds for both flops that
+synthesis uses (``DFFHQx4`` and ``DFFASRHQNx1``), and a chain that mixes a
+library flop with a plain model races the same way. The Verilator build
+therefore reads plain models of both (``dv/gate/ag_gate_dffq.v``, and
+``dv/gate/ag_gate_dff.v`` with set dominant as in the library table) ahead
+of the library, whose models of these two cells are then ignored. Every
+combinational cell comes from the library. Icarus runs the library's own
+flop models. With the library flops in Verilator, both top-level tests
+failed at their first APB write with ``pslverr``.
+
+Without coverage the C++ of the netlist is 80 MB in variant S and 88 MB
+in variant A. It is compiled without optimization and with three jobs.
 
 Results
 ~~~~~~~
+
+The figures below are from one run on the netlists of this revision, on
+the shared 8-core machine with other builds beside it.
 
 .. list-table::
    :header-rows: 1
@@ -541,24 +551,19 @@ Results
    * - Check
      - Variant S
      - Variant A
+   * - Synthesis (``make synth-flow-s``, ``make synth-flow-a``, run side by
+       side)
+     - 28 min
+     - 30 min
    * - Reset from X, ID read, DCO_INIT write (``make gate-x-s``,
        ``make gate-x-a``)
-     - pass
-     - pass
-   * - Top-level test with the library model of every cell
-       (``make gate-e2e-s``, ``make gate-e2e-a``, before the flop model was
-       added)
-     - fail
-     - fail
-   * - Top-level test with the flop model of ``dv/gate/ag_gate_dff.v``
-     - not run
-     - not run
-
-With the library flop model, both top-level tests fail at their first APB
-write (``pslverr``), and in variant S ``dco_word`` then reads 1 while the
-block is disabled instead of DCO_INIT. The same netlist reads ID, writes
-and reads back COEF0 and DCO_INIT, and drives ``dco_word`` from DCO_INIT in
-Icarus, which points at the flop race above and not at the netlist. The
-builds with the flop model were started but did not run to the end, so ``make gate`` has not passed. A copy of the reset
-testbench that never asserts the resets reports X on every one of the
-nine outputs, so the reset check can fail.
+     - pass, 103 s
+     - pass, 141 s
+   * - Verilator build of the netlist and testbench
+     - 604 s (Verilator 375 s, C++ 206 s)
+     - 515 s (Verilator 380 s, C++ 121 s)
+   * - Top-level test (``make gate-e2e-s``, ``make gate-e2e-a``)
+     - pass in 17 s. 6,007 beats and 6,043 DCO words compared with the
+       model, and 6,051 coefficient and 6,043 level sets
+     - pass in 27 s. 3,653 beats and 9,660 DCO words compared with the
+       model, 873 beats dropped in 268 gaps under backpressure

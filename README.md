@@ -74,7 +74,7 @@ with the algorithm notes in `doc/algorithms/`, the channel definitions in
 | `dv/checkers/` | Bound SVA checkers with the cover points of the test plan |
 | `dv/coverage/` | Coverage report and its exclusions, each with a reason |
 | `dv/mutants/` | Mutant table and script |
-| `dv/gate/` | Reset-from-X testbench of the synthesized netlist |
+| `dv/gate/` | Reset-from-X testbench of the synthesized netlist, and the plain flop models of the Verilator gate build |
 | `formal/` | SymbiYosys harnesses of the proofs, and the miters and eqy scripts of the mutant rows |
 | `syn/` | Elaboration check, synthesis configurations and constraints, the unit-by-unit layout configuration in `syn/pnr/` |
 | `sw/` | C register header |
@@ -129,7 +129,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +434 ps, A +449 ps, both in the sync detector of `ag_tr`; ACS loop +1,144 ps (S) and +1,103 ps (A) | `make synth`, `make synth-a` |
 | Cells | about 65,000 | 137,225 in variant S (`ag_eq` 64,335, `ag_vit` 25,984, `ag_tr` 15,752, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176) and 148,027 in variant A (`ag_interp` 10,877) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
-| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | every listed control output known after a reset from X in both variants; the top-level test on the netlist has not passed (known issues) | `make gate` |
+| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | `e2e_directed` (S) and `va_e2e_800` (A) pass on the netlists with the ASAP7 cell models, every beat compared with the model; every listed control output known after a reset from X in both variants | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.9% of branches, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
 | Interpolator unit test | every cycle against the model | 7 of 7 cases | `make test-interp` |
@@ -159,6 +159,5 @@ the build, and the test runner reads this list.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants) and `ag_apb_bridge` pass every check. `ag_vit` and `ag_lvl` reached global routing with no setup or hold violation (worst +678 ps and +251 ps over both corners), but their detailed routing did not finish on the loaded machine. `ag_tr`, `ag_regs`, `ag_interp` and the sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_line`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out.
-- `make gate` The reset from X in Icarus passes in both variants, but the top-level test on the netlist has not passed. In Verilator the flop model `DFFASRHQNx1` of the cell library moved data through two flops on one edge, and the first APB write of both variants returned `pslverr`. A flop model of our own (`dv/gate/ag_gate_dff.v`) is read ahead of the library, and the rebuild with it has not been run to the end. The gate netlists of the last attempt were synthesized before the final changes of `ag_tr`, `ag_eq` and `ag_lvl`.
 - The `ag_tr_chk` assertions do not yet cover the two-sync rule of the sync detector (design review R28). It has a cover point only.
-- Release 1.0 is not declared, because the layout and gate-level sign-off above are not complete.
+- Release 1.0 is not declared, because the layout sign-off above is not complete.
