@@ -532,7 +532,9 @@ library flop with a plain model races the same way. The Verilator build
 therefore reads plain models of both (``dv/gate/ag_gate_dffq.v``, and
 ``dv/gate/ag_gate_dff.v`` with set dominant as in the library table) ahead
 of the library, whose models of these two cells are then ignored. Every
-combinational cell comes from the library. Icarus runs the library's own
+combinational cell comes from the library. If a netlist holds any other
+sequential cell, its build is not started and ``gate-cells-s`` or
+``gate-cells-a`` fails and names the cell. Icarus runs the library's own
 flop models. With the library flops in Verilator, both top-level tests
 failed at their first APB write with ``pslverr``.
 

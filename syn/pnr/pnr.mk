@@ -59,6 +59,9 @@ GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
 # crosses two flops on one edge. The Verilator build reads plain models of
 # the two flops that synthesis uses, and the library's are ignored.
 GATE_VERILATOR_CELLS = dv/gate/ag_gate_dff.v dv/gate/ag_gate_dffq.v $(GATE_CELLS)
+GATE_PLAIN_FLOPS = DFFHQx4_ASAP7_75t_R DFFASRHQNx1_ASAP7_75t_R
+gate_unmodelled = $(filter-out $(GATE_PLAIN_FLOPS),$(shell awk '$$1 ~ /^(DFF|SDF|DHL|DLL|ICG)/ \
+	{ print $$1 }' $(call gate_netlist,$(1)) | sort -u))
 gate_netlist = $(SYN_WORK)/results/asap7/ag_prml_$(1)/base/1_2_yosys.v
 GATE_TEST_s := e2e_directed
 GATE_TEST_a := va_e2e_800
@@ -94,9 +97,12 @@ gate-x-s gate-x-a: gate-x-%:
 		&& vvp -n $(GATE_DIR)/reset_$* | tee $(GATE_DIR)/reset_$*.log \
 		&& grep -q "^PASS gate reset" $(GATE_DIR)/reset_$*.log'
 
-# One top-level test against the model in Verilator
+# One top-level test against the model in Verilator. A sequential cell
+# without a plain model would race, so such a netlist is not built.
 gate-e2e-s gate-e2e-a: gate-e2e-%:
 	mkdir -p $(GATE_DIR)/obj_$*
+	BUILD=$(GATE_DIR) dv/run_test.sh gate-cells-$* sh -c \
+		'for cell in $(call gate_unmodelled,$*); do echo "no plain model of $$cell"; exit 1; done'
 	BUILD=$(GATE_DIR) dv/run_test.sh gate-build-$* verilator $(GATE_VFLAGS) -GVARIANT=$(GATE_VARIANT_$*) \
 		-Mdir $(GATE_DIR)/obj_$* -o ag_tb_gate $(call gate_netlist,$*) $(GATE_VERILATOR_CELLS) \
 		$(TB_SOURCES) $(TB_DPI)
