@@ -9,7 +9,8 @@ RUN_LIMIT = 88
 WINDOW = 1024
 WINDOW_LAG = 128  # a pair ends at most this far after its reference point
 SEARCH_WORDS = 512  # one frame plus the capture range
-PAIR_TOL = 1024  # two syncs of a search window lie one frame apart within this
+PAIR_TOL = 1024  # two syncs lie one frame apart within this
+SEARCH_SPAN = SEARCH_WORDS * 32  # from one search window close to the next, eighths
 DIST_MAX = 32767
 CORRECTION_LAG = 604  # eighths from a fine event to its effect on the sampling
 ADJ_WAIT = 3  # words from a fine event to its reference correction
@@ -99,14 +100,20 @@ class PairTracker:
         return pair
 
 
+def pair_rank(pair):
+    """Rank of a pair in sixteenths, its total less half the imbalance of its runs."""
+    return 2 * pair[0] - abs(pair[3] - pair[2])
+
+
 class WindowMax:
-    """Largest pair total of a window, its position and the runner-up."""
+    """Best ranked pair of a window, its position and the runner-up."""
 
     def __init__(self):
         self.reset()
 
     def reset(self):
         self.best = 0
+        self.rank = 0
         self.dist = 0
         self.wide = 0
         self.narrow = 0
@@ -120,30 +127,32 @@ class WindowMax:
         self.dist = min(self.dist + 32, DIST_MAX)
         self.rdist = min(self.rdist + 32, DIST_MAX)
 
-    def _second(self, total, dist, wide):
-        self.runner = total
+    def _second(self, rank, dist, wide):
+        self.runner = rank
         self.rdist = dist
         self.rwide = wide
 
     def enter(self, pair, wide, narrow):
         total, distance, _, _, neighbour = pair
+        rank = pair_rank(pair)
         beside = neighbour and self.last
-        if total > self.best:
+        if rank > self.rank:
             if not beside:
-                self._second(self.best, self.dist, self.wide)
+                self._second(self.rank, self.dist, self.wide)
             self.best = total
+            self.rank = rank
             self.dist = distance
             self.wide = wide
             self.narrow = narrow
             self.last = 1
             return
-        if not beside and total > self.runner:
-            self._second(total, distance, wide)
+        if not beside and rank > self.runner:
+            self._second(rank, distance, wide)
         self.last = 0
 
     def accepted(self, margin, flock):
         runs = self.narrow if flock else self.wide
-        return bool(not self.defect and self.best - self.runner >= margin and runs)
+        return bool(not self.defect and self.rank - self.runner >= 2 * margin and runs)
 
     def two_syncs(self):
         """Both pairs wide and one frame apart, as when a search window
@@ -151,6 +160,24 @@ class WindowMax:
         gap = abs(self.rdist - self.dist)
         return bool(not self.defect and self.wide and self.rwide
                     and FRAME - PAIR_TOL <= gap <= FRAME + PAIR_TOL)
+
+    def candidates(self):
+        """Distance and wide flag of the best pair and of the runner-up."""
+        return ((self.dist, self.wide), (self.rdist, self.rwide))
+
+
+def cross_window(previous, current):
+    """Distance of the first current candidate that lies one frame after a
+    candidate of the previous search window, or None. previous holds the
+    candidates at the close of the window before, SEARCH_SPAN earlier."""
+    if previous is None:
+        return None
+    for dist, wide in current:
+        for before, before_wide in previous:
+            gap = before + SEARCH_SPAN - dist
+            if wide and before_wide and FRAME - PAIR_TOL <= gap <= FRAME + PAIR_TOL:
+                return dist
+    return None
 
 
 class TimingLoop:
@@ -196,6 +223,7 @@ class TimingLoop:
         # Frequency detector
         self.pairs = PairTracker()
         self.window = WindowMax()
+        self.previous = None  # candidates of the last search window without a sync
         self.swords = 0
         self.refok = 0
         self.tsync = 0
@@ -278,14 +306,15 @@ class TimingLoop:
                 closed = True
                 self.swords = 0
                 if window.accepted(f["sync_margin"], flock_before):
-                    self.accepted = (window.best, window.dist)
-                    self.refok = 1
-                    self.second = 0
-                    self.tsync = window.dist - FRAME
+                    later = window.dist
                 elif window.two_syncs():
                     # The margin fails on two syncs, and the later one
                     # becomes the reference
                     later = min(window.dist, window.rdist)
+                else:
+                    later = cross_window(self.previous, window.candidates())
+                self.previous = window.candidates() if later is None else None
+                if later is not None:
                     self.accepted = (window.best, later)
                     self.refok = 1
                     self.second = 0
@@ -306,6 +335,7 @@ class TimingLoop:
         elif not self.refok and defect:
             window.reset()
             self.swords = 0
+            self.previous = None
         elif not self.refok:
             self._enter(pair)
             self.swords += 1

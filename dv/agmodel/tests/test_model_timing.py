@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
-from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score
+from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -152,20 +152,42 @@ def _pair(total, dist=50, neighbour=0):
     return (total, dist, total // 2, total - total // 2, neighbour)
 
 
+def _runs(first, second, dist=50, neighbour=0):
+    return (first + second, dist, first, second, neighbour)
+
+
+def test_rank_is_twice_the_total_less_the_imbalance():
+    assert pair_rank(_runs(72, 72)) == 288
+    assert pair_rank(_runs(75, 67)) == pair_rank(_runs(67, 75)) == 276
+    assert pair_rank(_runs(64, 80)) == 272  # a merged run beside an 8T run
+    assert pair_rank(_pair(137)) == 273
+
+
 def test_runner_up_skips_the_neighbours_of_the_maximum():
     window = WindowMax()
     window.enter(_pair(120), 1, 0)
     window.enter(_pair(100), 1, 0)
     window.enter(_pair(137, neighbour=1), 1, 0)  # 8T-9T before the sync
-    assert (window.best, window.runner, window.last) == (137, 120, 1)
+    assert (window.best, window.rank, window.runner, window.last) == (137, 273, 240, 1)
     window.enter(_pair(145, dist=70, neighbour=1), 1, 1)  # the sync
-    assert (window.best, window.runner, window.dist, window.narrow) == (145, 120, 70, 1)
+    assert (window.best, window.runner, window.dist, window.narrow) == (145, 240, 70, 1)
     window.enter(_pair(138, neighbour=1), 1, 0)  # 9T-8T after it
-    assert (window.best, window.runner, window.last) == (145, 120, 0)
+    assert (window.best, window.runner, window.last) == (145, 240, 0)
     window.enter(_pair(128, neighbour=1), 1, 0)  # shares no run with the sync
-    assert window.runner == 128
+    assert window.runner == 256
     window.enter(_pair(150), 1, 0)  # independent and longer: the sync is runner-up
-    assert (window.best, window.runner) == (150, 145)
+    assert (window.best, window.runner) == (150, 289)
+
+
+def test_balanced_sync_outranks_a_longer_pair_with_a_merged_run():
+    window = WindowMax()
+    window.enter(_runs(64, 80, dist=900), 1, 0)
+    window.enter(_runs(75, 67, dist=300), 1, 0)
+    assert (window.best, window.rank, window.dist, window.runner) == (142, 276, 300, 272)
+    neighbour = WindowMax()
+    neighbour.enter(_runs(72, 72, dist=300, neighbour=1), 1, 1)
+    neighbour.enter(_runs(72, 64, dist=230, neighbour=1), 1, 0)  # 9T-8T reads 136
+    assert (neighbour.best, neighbour.dist, neighbour.runner) == (144, 300, 0)
 
 
 def test_acceptance_needs_the_margin_the_runs_and_no_defect():
@@ -179,7 +201,13 @@ def test_acceptance_needs_the_margin_the_runs_and_no_defect():
     tie = WindowMax()
     tie.enter(_pair(140), 1, 1)
     tie.enter(_pair(140), 1, 1)
-    assert tie.runner == 140 and not tie.accepted(1, 1)
+    assert tie.runner == 280 and not tie.accepted(1, 1)
+    # A lead of 15 sixteenths is below a margin of 8 eighths
+    odd = WindowMax()
+    odd.enter(_runs(72, 72), 1, 0)
+    odd.enter(_runs(68, 68), 1, 0)
+    odd.enter(_runs(69, 68), 1, 0)
+    assert odd.rank - odd.runner == 15 and not odd.accepted(8, 0) and odd.accepted(7, 0)
 
 
 def test_eligible_wide_and_narrow_pairs():
@@ -196,8 +224,9 @@ def _fill(loop, total, dist, runner=0):
     window = loop.window
     window.reset()
     window.best = total
+    window.rank = 2 * total
     window.dist = dist
-    window.runner = runner
+    window.runner = 2 * runner
     window.wide = window.narrow = 1
 
 
@@ -258,6 +287,7 @@ def test_search_window_without_a_clear_winner_starts_again():
     assert loop.refok == 0 and loop.accepted is None
     # The pair of the closing word opens the next window
     assert (loop.swords, loop.window.best, loop.window.runner) == (1, 150, 0)
+    assert loop.previous == ((82, 1), (82, 1))
 
 
 def test_runner_up_keeps_its_distance_and_runs():
@@ -265,9 +295,9 @@ def test_runner_up_keeps_its_distance_and_runs():
     window.enter(_pair(140, dist=300), 1, 1)
     window.age()
     window.enter(_pair(142, dist=100), 1, 0)
-    assert (window.runner, window.rdist, window.rwide) == (140, 332, 1)
+    assert (window.runner, window.rdist, window.rwide) == (280, 332, 1)
     window.enter(_pair(141, dist=60), 0, 0)
-    assert (window.runner, window.rdist, window.rwide) == (141, 60, 0)
+    assert (window.runner, window.rdist, window.rwide) == (281, 60, 0)
     window.enter(_pair(141, dist=20), 1, 0)  # a tie keeps the first
     assert window.rdist == 60
 
@@ -320,6 +350,106 @@ def test_defect_restarts_the_search_window():
     loop.swords = 300
     loop._sync_timing(None, 1, 0, 0)
     assert (loop.swords, loop.window.best) == (0, 0)
+
+
+# CROSS-WINDOW RULE
+def _close_search(loop, entries, defect=0):
+    """Fills the search window with (pair, wide) entries and closes it."""
+    loop.window.reset()
+    for pair, wide in entries:
+        loop.window.enter(pair, wide, 0)
+    loop.swords = 512
+    loop._sync_timing(None, defect, 0, 0)
+
+
+def _lost_window(loop, sync_dist=1964, rival_dist=11603):
+    """The first search window of channel seed 1708 at +4%: an 8T-8T pair
+    two sixteenths behind the sync."""
+    _close_search(loop, [(_runs(69, 66, sync_dist), 1), (_runs(66, 67, rival_dist), 1)])
+    assert loop.refok == 0
+    assert loop.previous == ((sync_dist + 32, 1), (rival_dist + 32, 1))
+
+
+def test_cross_window_takes_the_sync_one_frame_after_the_last_window():
+    loop = TimingLoop()
+    _lost_window(loop)
+    # Second window: a merged pair of 144 and the sync of 142 by rank
+    _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)])
+    assert loop.refok == 1 and loop.accepted == (142, 3518)
+    assert (loop.tsync, loop.second, loop.swords, loop.previous) == (3518 - 15456, 0, 0, None)
+
+
+@pytest.mark.parametrize("gap, taken", [(15456 - 1024, 1), (15456 + 1024, 1), (15456 - 1025, 0),
+                                        (15456 + 1025, 0)])
+def test_cross_window_gap_limits(gap, taken):
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=1964, rival_dist=6000)
+    dist = 1996 + 512 * 32 - gap
+    _close_search(loop, [(_runs(72, 72, dist - 32), 1), (_runs(71, 72, 15000), 1)])
+    assert loop.refok == taken
+    if taken:
+        assert loop.tsync == dist - 15456
+
+
+def test_cross_window_order_of_the_candidates():
+    # The runner-up of this window matches the best of the last, and the
+    # best of this window the runner-up of the last: the best is taken.
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=1964, rival_dist=11000)
+    best = 11032 + 16384 - 15456 - 32
+    runner = 1996 + 16384 - 15456 - 32
+    _close_search(loop, [(_runs(70, 70, best), 1), (_runs(69, 68, runner), 1)])
+    assert loop.refok == 1 and loop.tsync == best + 32 - 15456
+    # Only the runner-up matches
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=1964, rival_dist=11000)
+    _close_search(loop, [(_runs(70, 70, 6000), 1), (_runs(69, 68, runner), 1)])
+    assert loop.refok == 1 and loop.tsync == runner + 32 - 15456
+
+
+def test_cross_window_needs_wide_pairs_on_both_sides():
+    dist = 1996 + 16384 - 15456 - 32
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(72, 72, dist), 0), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0 and loop.previous == ((dist + 32, 0), (9032, 1))
+    loop = TimingLoop()
+    _close_search(loop, [(_runs(69, 66, 1964), 0), (_runs(66, 67, 11603), 1)])
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+
+
+def test_cross_window_needs_two_windows_in_a_row():
+    dist = 1996 + 16384 - 15456 - 32
+    loop = TimingLoop()
+    assert loop.previous is None
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+    # A defect word restarts the search, and the next close is not one
+    # window after the last.
+    loop = TimingLoop()
+    _lost_window(loop)
+    loop.swords = 100
+    loop._sync_timing(None, 1, 0, 0)
+    assert loop.previous is None and loop.swords == 0
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+    # A closing word with a defect also clears the candidates it stored
+    loop = TimingLoop()
+    _close_search(loop, [(_runs(69, 66, 1964), 1), (_runs(66, 67, 11603), 1)], defect=1)
+    assert loop.refok == 0 and loop.previous is None
+
+
+def test_accepted_winner_and_two_syncs_come_before_the_cross_window_rule():
+    dist = 1996 + 16384 - 15456 - 32
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(76, 76, 9000), 1)])
+    assert loop.refok == 1 and loop.tsync == 9032 - 15456  # the winner by rank
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist - 15456), 1)])
+    assert loop.refok == 1 and loop.tsync == dist - 15456 + 32 - 15456  # the later of two syncs
 
 
 def test_tracking_window_takes_pairs_within_its_width_only():
