@@ -124,19 +124,22 @@ and ``E(n) = 0`` for a word with ``def(n)`` set.
 Frequency detector
 ------------------
 
-The sync is the longest pair of runs of its frame. At every crossing the
-pair total, the sum of the two runs that end there, is measured from the
-crossing fractions. Within one frame the 9T-9T sync (18T, 144 eighths at
-lock) is longer than every data pair (at most 8T-8T, 16T) by two channel
-bits at every offset of the capture range. That is about 16 eighths
-against a standard deviation of the pair total near 3.7 eighths at 20 dB.
-A fixed run-length window cannot make this separation, because 8T at +4%
-and 9T at -4% are 5 eighths apart at the sample rate. The detector
-therefore keeps a running maximum of the pair totals over a window,
-together with its position and a runner-up, and accepts the winner of a
-window as the sync only when it beats the runner-up by SYNC_MARGIN and its
-runs lie inside the run-length limits. The spacing of accepted syncs
-against 1,932 bits (15456 eighths) gives the frequency error.
+The sync is the best ranked pair of runs of its frame. At every crossing
+the two runs that end there are measured from the crossing fractions. Two
+facts hold for the 9T-9T sync at every offset of the capture range. It is
+longer than every data pair (at most 8T-8T, 16T) by two channel bits, and
+its two runs are equal. The pairs that beat it by length alone are not
+equal: the 8T-9T pair beside it, and a data pair with a run merged over a
+missed 2T crossing. A fixed run-length window cannot make the separation,
+because 8T at +4% and 9T at -4% are 5 eighths apart at the sample rate.
+The detector therefore ranks every pair by its total less half the
+imbalance of its runs, keeps the best ranked pair of a window together
+with its position and a runner-up, and accepts the best as the sync only
+when it leads the runner-up by SYNC_MARGIN and its runs lie inside the
+run-length limits. A search window without such a winner can still give
+the sync from the frame period, against a candidate of the window before
+it. The spacing of accepted syncs against 1,932 bits (15456 eighths)
+gives the frequency error.
 
 Before a sync reference is held the windows are 512 words long and follow
 each other (search windows). 512 words are 2,048 samples, one nominal frame
@@ -182,7 +185,8 @@ For each word *n*:
 3. Else, with ``len = age + p1``, the run that ends at the first crossing:
 
    a. If ``single = 1`` the word forms a pair of the runs ``prevlen`` and
-      ``len``, with total ``total = prevlen + len``. Its reference point is
+      ``len``, with total ``total = prevlen + len`` and rank ``rank =
+      2*total - |len - prevlen|``. Its reference point is
       ``(c0 + 2*c1 + c2)/4`` of its three crossings, ``c1`` being the
       crossing between the runs. Its distance from the start of word *n+1*
       is ``d = age + 32 - ((len - prevlen) >> 2)``. The pair is the
@@ -200,6 +204,10 @@ the sampling phase by up to a tenth of a sample per word, so single runs of
 a sync read from 58 to 80 eighths at 0.8 Gbit/s, and only the total is
 checked. After frequency lock the narrow window also keeps the 8T-9T pair
 beside a sync out.
+
+The rank is in sixteenths of a sample. It equals ``total + 2*min(prevlen,
+len)``, which is how the RTL forms it, with one adder after the run
+lengths.
 
 Pairs are formed at the first crossing of a word after a word with one
 crossing only. A pair that ends at a later crossing of a word, or whose
@@ -220,7 +228,11 @@ Window maximum
    * - ``best``
      - 0 to 176
      - 0
-     - largest total of the window, 0 when none
+     - total of the best ranked pair of the window, 0 when none
+   * - ``brank``
+     - 0 to 352
+     - 0
+     - its rank, 0 when none
    * - ``bdist``
      - 0 to 32767
      - 0
@@ -234,9 +246,9 @@ Window maximum
      - 0
      - it is the last pair formed
    * - ``runner``
-     - 0 to 176
+     - 0 to 352
      - 0
-     - runner-up of the window
+     - rank of the runner-up of the window
    * - ``rdist``
      - 0 to 32767
      - 0
@@ -251,13 +263,14 @@ Window maximum
      - 0
      - the window holds a defect word
 
-An eligible pair with total *v* that enters the window is a neighbour of
+An eligible pair with rank *v* that enters the window is a neighbour of
 ``best`` when the pair is a neighbour (``chain = 1`` before step 3b) and
 ``blast = 1``. Then:
 
-- If ``v > best``: ``runner = best``, ``rdist = bdist`` and ``rwide =
-  bwide`` unless the pair is a neighbour of ``best``, and ``best = v``,
-  ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast = 1``.
+- If ``v > brank``: ``runner = brank``, ``rdist = bdist`` and ``rwide =
+  bwide`` unless the pair is a neighbour of ``best``, and ``brank = v``,
+  ``best``, ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast =
+  1``.
 - Otherwise, if ``v > runner`` and the pair is not a neighbour of
   ``best``, ``runner = v``, ``rdist = d`` and ``rwide`` from the pair.
   ``blast = 0`` in either case.
@@ -269,20 +282,22 @@ defeat it. A tie gives ``runner = best`` and no accepted winner.
 
 ``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
 at every word, ahead of the decision. A window *resets* by setting
-``best``, ``bdist``, ``runner``, ``rdist``, ``rwide``, ``bwide``,
+``best``, ``brank``, ``bdist``, ``runner``, ``rdist``, ``rwide``, ``bwide``,
 ``bnarrow``, ``blast`` and ``wdef`` to 0.
 
 The winner of a window is *accepted* when
 
 .. code-block:: text
 
-   wdef = 0  and  best - runner >= SYNC_MARGIN  and
+   wdef = 0  and  brank - runner >= 2*SYNC_MARGIN  and
    (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
 
 with ``flock`` before the word. A window without an accepted winner gives
-no sync, except for a search window that holds two syncs (below). This
-covers a blank, a defect, a window that missed its sync and a window of
-heavy noise.
+no sync, except for a search window that holds two syncs or that finds
+its sync one frame after a candidate of the search window before it
+(below). This covers a blank, a defect, a window that missed its sync and
+a window of heavy noise. The total of the winner, not its rank, is checked
+against the spacing (``dev`` in the sync timing).
 
 A search window whose start lies within 2,048 samples less one frame of a
 sync (up to 10% of windows at +4%) contains two syncs, and their pairs
@@ -296,6 +311,61 @@ two syncs* when
 
 The 1,024 eighths cover the 4% offset (618 eighths over a frame) with room
 for the spread of the pair points.
+
+Cross-window rule
+~~~~~~~~~~~~~~~~~
+
+A search window can also lose its single sync to the margin, most often
+to an 8T-8T pair that reads long at +4% (section "Separation budget").
+Search windows follow each other by exactly 512 words, so a sync of the
+next window lies one frame after the sync of the lost one, and the frame
+period decides between the candidates of two windows in a row. A search
+window that closes without an accepted winner and without two syncs keeps
+its best pair and runner-up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Range
+     - Start
+     - Meaning
+   * - ``prev``
+     - 0, 1
+     - 0
+     - the candidates below belong to the search window just before the
+       current one
+   * - ``pbdist``, ``prdist``
+     - 0 to 32767
+     - 0
+     - ``bdist`` and ``rdist`` of that window at its close
+   * - ``pbwide``, ``prwide``
+     - 0, 1
+     - 0
+     - ``bwide`` and ``rwide`` of that window at its close
+
+At the close of the next search window, 16384 eighths later, a current
+candidate (distance *c*, wide flag *w*) *follows* a previous one (distance
+*p*, wide flag *v*) when
+
+.. code-block:: text
+
+   w = 1  and  v = 1  and  15456 - 1024 <= p + 16384 - c <= 15456 + 1024
+
+The combinations are tried in the order (``bdist``, ``pbdist``),
+(``bdist``, ``prdist``), (``rdist``, ``pbdist``), (``rdist``, ``prdist``),
+and the current candidate of the first that follows becomes the reference,
+as in step 1 of the sync timing. Then ``prev = 0``. A search window that
+closes without a reference sets ``prev = 1`` and stores its own
+candidates, so the rule always looks one window back. A defect word while
+``refok = 0`` sets ``prev = 0``, including the closing word itself,
+because the next window then starts later. Empty candidates are never
+wide.
+
+A distance inside a search window stays below 17,407 eighths (a pair
+point at most 1,023 eighths back, aged by 512 words), so it never
+saturates there. The RTL therefore compares the unaged distances against
+limits shifted by one word.
 
 Sync timing
 ~~~~~~~~~~~
@@ -370,8 +440,11 @@ tracking window.
    If its winner is accepted it becomes the reference: ``refok = 1``,
    ``second = 0``, ``tsync = bdist - 15456``. Otherwise, if the window
    holds two syncs, the later of the two pairs becomes the reference in
-   the same way, with ``tsync = min(bdist, rdist) - 15456``. The window
-   resets. Nothing else changes.
+   the same way, with ``tsync = min(bdist, rdist) - 15456``. Otherwise,
+   if a current candidate follows a previous one (cross-window rule), it
+   becomes the reference with ``tsync`` its distance less 15456. The window
+   resets, and ``prev`` is set as that section states. Nothing else
+   changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -424,11 +497,11 @@ tracking window.
    ``second = 0``.
 5. The pair of the word enters the window as follows. With ``refok = 0``
    after steps 1 to 4 and ``refok = 1`` before them, or a search window
-   that accepted in step 1, the window resets, ``swords = 0`` and the pair
-   is dropped. With ``refok = 0`` otherwise, a word with ``def(n)`` set
-   resets the window and sets ``swords = 0``, so the next search window
-   starts after the defect, and any other word enters its pair and sets
-   ``swords = swords + 1``. With ``refok = 1`` and no window closed in this
+   that took a reference in step 1, the window resets, ``swords = 0`` and
+   the pair is dropped. With ``refok = 0`` otherwise, a word with
+   ``def(n)`` set resets the window and sets ``swords = 0`` and ``prev =
+   0``, so the next search window starts after the defect, and any other
+   word enters its pair and sets ``swords = swords + 1``. With ``refok = 1`` and no window closed in this
    word, the pair enters when ``|t - d| <= W``, and ``wdef = wdef OR
    def(n)`` when ``t >= -W``.
 
@@ -823,7 +896,8 @@ LOCK_TIME (static):
    * - [31:28]
      - SYNC_MARGIN
      - 8
-     - eighths by which the winner of a window must exceed its runner-up
+     - eighths by which the rank of the winner of a window, halved, must
+       exceed that of its runner-up
 
 A zero count, and a SCORE_MIN of zero, act as one. SCORE_MIN is compared
 with the sum of a whole block, so it must be scaled with the block length.
@@ -863,15 +937,11 @@ standard deviation near 0.63 *T* at a detector gain of 3.2 eighths per *T*
 and word. The loop noise bandwidth must therefore stay near 1e-3 per word
 to keep the timing error below 3% of *T*, which sets the tracking gains.
 
-- One 9T length has a standard deviation near 0.33 *T* (3.7%), and the
-  sum of the two 9T lengths is no better (3.7 eighths in 144). Under the
+- One 9T length has a standard deviation near 0.33 *T* (3.7%). Under the
   acquisition gains the sampling phase moves with the phase error, and
   single runs spread further (58 to 80 eighths for a 9T run at 0.8
-  Gbit/s). The sync leads an 8T-8T data pair by 15 to 17 eighths, so with
-  SYNC_MARGIN = 8 such a pair in the window takes the sync's window in
-  about 4% to 8% of cases at +4%. An 8T-9T pair beside the sync is taken
-  instead of the sync in about 1% to 2% of syncs before frequency lock,
-  which shifts one spacing by 9T.
+  Gbit/s). The separation of the sync from its rivals is budgeted on the
+  rank below.
 - The sync spacing has the same end-point noise over 1,932 bits, a
   standard deviation near 3 eighths, or 0.02% (5 codes at 1.6 GHz). One
   confirmed spacing takes a 4% offset to within the pull-in range of the
@@ -902,6 +972,82 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),
   and a slip of 8 eighths stays beyond it.
+
+Separation budget
+~~~~~~~~~~~~~~~~~
+
+We measured every pair formed before frequency lock in the variant S lock
+runs of channel seeds 300 to 319 (1.6 Gbit/s), 400 to 419 and 600 to 619
+(1.2 Gbit/s) and 500 to 519 (0.8 Gbit/s), at +4% and -4%, 20 dB, and
+labelled each pair against the channel bits. The figures are in eighths,
+with the rank halved to the same scale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - Offset
+     - Total, mean and SD
+     - Rank / 2, mean and SD
+     - Gap to the sync in SDs, total
+     - Gap to the sync in SDs, rank
+   * - 9T-9T sync
+     - +4%
+     - 138.8, 3.1
+     - 137.1, 3.2
+     -
+     -
+   * - 8T-8T data pair
+     - +4%
+     - 124.0, 3.3
+     - 121.9, 3.4
+     - 3.3
+     - 3.3
+   * - 8T-9T pair beside the sync
+     - +4%
+     - 130.7, 2.7
+     - 126.9, 3.3
+     - 2.0
+     - 2.2
+   * - 9T-9T sync
+     - -4%
+     - 150.8, 3.0
+     - 148.9, 3.1
+     -
+     -
+   * - 8T-8T data pair
+     - -4%
+     - 134.5, 3.2
+     - 132.6, 3.3
+     - 3.7
+     - 3.6
+   * - 8T-9T pair beside the sync
+     - -4%
+     - 141.6, 2.4
+     - 137.6, 3.1
+     - 2.4
+     - 2.6
+
+The gap is the difference of the means over the SD of the difference of
+two independent pairs. The imbalance of the sync has a mean near 3.8
+eighths and that of the 8T-9T pair near 7.7, so half the imbalance
+widens the gap to that pair by 2 eighths and adds less noise than it
+gains. Weights of 1/8, 1/4, 3/8, 3/4 and 1 were also tried. At 1 the
+8T-9T pair beside the sync won outright in 8 of the windows below, so we
+stayed at 1/2. Pairs with a merged run spread widely (total 84 with an
+SD near 23). Of these, 1.7% came within 8 eighths of the mean sync total,
+and 0.6% within 8 of the mean sync rank.
+
+With SYNC_MARGIN = 8 one 8T-8T pair in the window fails the sync with a
+probability near 6% at +4% (1.5 SDs of the difference) and near 3% at
+-4% (1.8 SDs). Over windows of 512 words that hold one sync, cut from the same runs
+at four start points, the sync led its best rival that shares no run with
+it by less than 8 eighths in 7.7% of windows at +4% and 2.3% at -4% (11.7%
+and 7.2% on the total alone), and was outranked in none of 351 and 348
+windows (4.6% and 0.6% on the total alone). A window lost to the margin
+is recovered by the cross-window rule when the next one is lost too, so
+a sync is seldom missed twice. We did not measure the pairs of variant A
+in this way. Its lock cases are in the results below.
 
 Closed-loop results
 -------------------
