@@ -243,13 +243,17 @@ of them pass.
        8T in about 60% of frames, so about 1.4% of syncs at -4% are taken
        one run early before frequency lock.
      - medium
-     - No change of the rule. A bias of 2 or 4 eighths towards the later
-       of two neighbours fixed the one late run of this kind in the model
-       lock study (seed 306) but made seeds 408 and 409 late, where an 8T
-       run after the sync reads long under the acquisition gains. After
-       frequency lock the narrow run window keeps the 8T-9T pair out.
-       None of the late runs of the lock tests came from this case.
-     - ``test-model-targets``, the lock tests
+     - Reduced, not removed. Pairs are ranked by their total less half
+       the imbalance of their runs, which widens the separation of the
+       sync from the 8T-9T pair before frequency lock from 2.0 to 2.2 SDs
+       at +4% and from 2.4 to 2.6 at -4% (timing notes, Separation
+       budget). The late run of seed 306 at -4% (runs of 69, 76 and 69
+       eighths) is still a tie, because both pairs have the same total and
+       the same imbalance. A weight of 1 on the imbalance let the 8T-9T
+       pair win more often. After frequency lock the narrow run window
+       keeps the 8T-9T pair out.
+     - model test of the rank (``test_balanced_sync_outranks_a_longer_pair_with_a_merged_run``),
+       ``test-model-targets``, the lock tests
    * - R28
      - A search window that holds two syncs (its start within 190 samples
        before a sync at +4%) gives no sync, and one further loss in the
@@ -281,10 +285,17 @@ of them pass.
        only the 8T-9T pair, and at -4% takes it as the reference (about
        0.26% of search windows).
      - low
-     - Not fixed. The shifted reference costs one more fine event, as a
-       9T shift does. None of the late runs of the lock tests came from
-       this case.
-     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
+     - Reduced. The 8T-9T pair ranks about 4 eighths below its total
+       (imbalance near 7.7 eighths), so alone in a window it leads an
+       8T-8T pair by about 5 eighths, below SYNC_MARGIN, and the window is
+       usually lost. The cross-window rule then takes the sync of the next
+       window, which follows the 8T-9T pair by one frame less 9T. When the
+       pair does pass the margin the shifted reference costs one more fine
+       event, as a 9T shift does. None of the late runs of the lock tests
+       came from this case.
+     - model test of the cross-window rule on this case
+       (``test_lost_window_with_the_pair_beside_the_sync``),
+       ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
        ``test-lock_random_start``
    * - R31
      - An 8T-8T data pair in the window fails SYNC_MARGIN = 8 against the
@@ -293,6 +304,15 @@ of them pass.
        channel seed 1708 at +4% lock at 8,555 bits in the model, where
        data pairs read 133 and 144 eighths against syncs of 135 and 142.
      - low
-     - No change. The figure is stated in the detector budget of the
-       timing notes.
-     - ``test-lock_random_start``, ``test-model-targets``
+     - Fixed by the rank and the cross-window rule. With the enable at
+       edge 41, seed 400 (+4%, 1.2 Gbit/s) has a merged pair of 55 and 84
+       eighths in its first window, which the sync of 71 and 67 now leads
+       by 11.5 eighths of rank, and it locks at 5,127 bits instead of
+       8,990 in the model. Seed 1708 loses both of its first windows by
+       rank as well (leads of 1 and 2 eighths), and the cross-window rule
+       takes the sync of the second window. It locks at 7,137 bits instead
+       of 8,555. The margin loss per 8T-8T pair is stated in the
+       separation budget of the timing notes.
+     - model tests of the cross-window rule
+       (``test_cross_window_takes_the_sync_one_frame_after_the_last_window``),
+       ``test-lock_random_start``, ``test-model-targets``

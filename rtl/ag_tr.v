@@ -40,6 +40,7 @@ module ag_tr (
   localparam integer RUN_W = 8;
   localparam integer TOL_W = 4;
   localparam integer TOTAL_W = AG_TR_TOTAL_W;
+  localparam integer RANK_W = AG_TR_RANK_W;
   localparam integer PDIST_W = AG_TR_PAIR_DIST_W;
   localparam integer SPAN_W = 12;
   localparam [RUN_W-1:0] RUN_LIMIT = 8'd88;  // 11T, longer runs never qualify
@@ -153,6 +154,7 @@ module ag_tr (
   // PAIRS OF RUNS
   wire               tr_pair_s3;
   wire [TOTAL_W-1:0] tr_pair_total_s3;
+  wire [ RANK_W-1:0] tr_pair_rank_s3;
   wire [PDIST_W-1:0] tr_pair_dist_s3;
   wire               tr_pair_eligible_s3;
   wire               tr_pair_wide_s3;
@@ -172,6 +174,7 @@ module ag_tr (
       .tr_defect_s2        (tr_defect_s2),
       .tr_pair_s3          (tr_pair_s3),
       .tr_pair_total_s3    (tr_pair_total_s3),
+      .tr_pair_rank_s3     (tr_pair_rank_s3),
       .tr_pair_dist_s3     (tr_pair_dist_s3),
       .tr_pair_eligible_s3 (tr_pair_eligible_s3),
       .tr_pair_wide_s3     (tr_pair_wide_s3),
@@ -221,6 +224,7 @@ module ag_tr (
       .tr_defect_s3        (tr_defect_s3),
       .tr_pair_s3          (tr_pair_s3),
       .tr_pair_total_s3    (tr_pair_total_s3),
+      .tr_pair_rank_s3     (tr_pair_rank_s3),
       .tr_pair_dist_s3     (tr_pair_dist_s3),
       .tr_pair_eligible_s3 (tr_pair_eligible_s3),
       .tr_pair_wide_s3     (tr_pair_wide_s3),

@@ -12,6 +12,7 @@ module ag_tr_runs (
     tr_defect_s2,
     tr_pair_s3,
     tr_pair_total_s3,
+    tr_pair_rank_s3,
     tr_pair_dist_s3,
     tr_pair_eligible_s3,
     tr_pair_wide_s3,
@@ -27,6 +28,7 @@ module ag_tr_runs (
   localparam integer POS_W = 6;  // crossing position -8 to 24, signed
   localparam integer LEN_W = 10;  // signed run length
   localparam integer TOTAL_W = AG_TR_TOTAL_W;
+  localparam integer RANK_W = AG_TR_RANK_W;
   localparam integer DIST_W = AG_TR_PAIR_DIST_W;
   localparam integer TOL_W = 4;
   localparam [RUN_W-1:0] AGE_MAX = 8'd255;
@@ -45,6 +47,7 @@ module ag_tr_runs (
   input wire tr_defect_s2;
   output reg tr_pair_s3;
   output reg [TOTAL_W-1:0] tr_pair_total_s3;
+  output reg [RANK_W-1:0] tr_pair_rank_s3;
   output reg [DIST_W-1:0] tr_pair_dist_s3;
   output reg tr_pair_eligible_s3;
   output reg tr_pair_wide_s3;
@@ -131,6 +134,14 @@ module ag_tr_runs (
   assign tr_total = tr_prevlen_wide[TOTAL_W-1:0] + tr_len[TOTAL_W-1:0];
   assign tr_pair = !tr_defect_s2 && tr_any && tr_single_q;
 
+  // PAIR RANK
+  // Twice the total less the imbalance is the total plus twice the shorter run.
+  wire [ RUN_W-1:0] tr_shorter;
+  wire [RANK_W-1:0] tr_rank;
+
+  assign tr_shorter = tr_len_diff[LEN_W-1] ? tr_len[RUN_W-1:0] : tr_prevlen_q;
+  assign tr_rank = tr_total + {tr_shorter, 1'b0};
+
   // RUN-LENGTH LIMITS
   // Both runs of an eligible pair are at most RUN_HI, so its total fits.
   wire signed [  LEN_W-1:0] tr_hi_wide;
@@ -164,6 +175,7 @@ module ag_tr_runs (
       tr_chain_q           <= 1'b0;
       tr_pair_s3           <= 1'b0;
       tr_pair_total_s3     <= {TOTAL_W{1'b0}};
+      tr_pair_rank_s3      <= {RANK_W{1'b0}};
       tr_pair_dist_s3      <= {DIST_W{1'b0}};
       tr_pair_eligible_s3  <= 1'b0;
       tr_pair_wide_s3      <= 1'b0;
@@ -176,6 +188,7 @@ module ag_tr_runs (
       tr_chain_q           <= 1'b0;
       tr_pair_s3           <= 1'b0;
       tr_pair_total_s3     <= {TOTAL_W{1'b0}};
+      tr_pair_rank_s3      <= {RANK_W{1'b0}};
       tr_pair_dist_s3      <= {DIST_W{1'b0}};
       tr_pair_eligible_s3  <= 1'b0;
       tr_pair_wide_s3      <= 1'b0;
@@ -184,6 +197,7 @@ module ag_tr_runs (
     end else if (tr_valid_s2) begin
       tr_pair_s3           <= tr_pair;
       tr_pair_total_s3     <= tr_total;
+      tr_pair_rank_s3      <= tr_rank;
       tr_pair_dist_s3      <= tr_dist[DIST_W-1:0];
       tr_pair_eligible_s3  <= tr_eligible;
       tr_pair_wide_s3      <= tr_wide;

@@ -1,4 +1,4 @@
-// Sync windows on the largest pair total, sync spacing, fine events and the lock detector.
+// Sync windows on the best ranked pair, sync spacing, fine events and the lock detector.
 module ag_tr_sync (
     clk,
     rst_n,
@@ -13,6 +13,7 @@ module ag_tr_sync (
     tr_defect_s3,
     tr_pair_s3,
     tr_pair_total_s3,
+    tr_pair_rank_s3,
     tr_pair_dist_s3,
     tr_pair_eligible_s3,
     tr_pair_wide_s3,
@@ -34,6 +35,7 @@ module ag_tr_sync (
   `include "ag_defs.vh"
 
   localparam integer TOTAL_W = AG_TR_TOTAL_W;
+  localparam integer RANK_W = AG_TR_RANK_W;
   localparam integer PDIST_W = AG_TR_PAIR_DIST_W;
   localparam integer TIME_W = 16;  // signed sync timer, eighths
   localparam integer SPAN_W = 12;  // fine event error, -1024 to 1024
@@ -51,6 +53,9 @@ module ag_tr_sync (
   localparam [DIST_W-1:0] DIST_STEP = 15'd32;
   localparam [DIST_W-1:0] PAIR_GAP_LO = 15'd14432;  // two syncs one frame apart, 15456 - 1024
   localparam [DIST_W-1:0] PAIR_GAP_HI = 15'd16480;  // 15456 + 1024
+  // A candidate of the last search window lies 16384 further back at the close of this one.
+  localparam signed [DIST_W:0] CROSS_LO = -16'sd128;  // 16384 - 16480 less the ageing
+  localparam signed [DIST_W:0] CROSS_HI = 16'sd1920;  // 16384 - 14432 less the ageing
   localparam [WORDS_W-1:0] SEARCH_WORDS = AG_TR_SEARCH_WORDS;
   localparam signed [TIME_W-1:0] WORD_EIGHTHS = 16'sd32;
   localparam signed [TIME_W-1:0] FRAME_LESS_WORD = 16'sd15424;  // 15456 - 32
@@ -78,6 +83,7 @@ module ag_tr_sync (
   input wire tr_defect_s3;
   input wire tr_pair_s3;
   input wire [TOTAL_W-1:0] tr_pair_total_s3;
+  input wire [RANK_W-1:0] tr_pair_rank_s3;
   input wire [PDIST_W-1:0] tr_pair_dist_s3;
   input wire tr_pair_eligible_s3;
   input wire tr_pair_wide_s3;
@@ -117,15 +123,23 @@ module ag_tr_sync (
   reg        [  FRAC_W-1:0] tr_frac_q;
 
   // WINDOW STATE
-  reg        [ TOTAL_W-1:0] tr_best_q;
+  reg        [ TOTAL_W-1:0] tr_best_q;  // total of the best ranked pair
+  reg        [  RANK_W-1:0] tr_brank_q;
   reg        [  DIST_W-1:0] tr_bdist_q;
   reg                       tr_bwide_q;
   reg                       tr_bnarrow_q;
   reg                       tr_blast_q;  // the best pair is the last pair formed
-  reg        [ TOTAL_W-1:0] tr_runner_q;
+  reg        [  RANK_W-1:0] tr_runner_q;  // rank of the runner-up
   reg        [  DIST_W-1:0] tr_rdist_q;
   reg                       tr_rwide_q;
   reg                       tr_wdef_q;
+
+  // CANDIDATES OF THE LAST SEARCH WINDOW
+  reg                       tr_prev_q;
+  reg        [  DIST_W-1:0] tr_prev_bdist_q;
+  reg                       tr_prev_bwide_q;
+  reg        [  DIST_W-1:0] tr_prev_rdist_q;
+  reg                       tr_prev_rwide_q;
 
   // REFERENCE CORRECTION
   reg signed [  SPAN_W-1:0] tr_adj_err_q;
@@ -160,7 +174,7 @@ module ag_tr_sync (
   assign tr_pos = $signed({1'b0, tr_dist_aged});
   assign tr_search_close = !tr_refok_q && (tr_swords_q == SEARCH_WORDS);
   assign tr_track_close = tr_refok_q && (tr_time_q > tr_width + WINDOW_LAG);
-  assign tr_lead_ok = (tr_best_q - tr_runner_q) >= {{(TOTAL_W - COUNT_W) {1'b0}}, tr_cfg_sync_margin};
+  assign tr_lead_ok = (tr_brank_q - tr_runner_q) >= {{(RANK_W - COUNT_W - 1) {1'b0}}, tr_cfg_sync_margin, 1'b0};
   assign tr_winner = !tr_wdef_q && tr_lead_ok && (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
 
   // TWO SYNCS IN A SEARCH WINDOW
@@ -172,6 +186,37 @@ module ag_tr_sync (
   assign tr_two_syncs = !tr_wdef_q && tr_bwide_q && tr_rwide_q && (tr_pair_gap >= PAIR_GAP_LO) &&
       (tr_pair_gap <= PAIR_GAP_HI);
   assign tr_later_dist = (tr_rdist_aged < tr_dist_aged) ? tr_rdist_aged : tr_dist_aged;
+
+  // CROSS-WINDOW RULE
+  // Search distances never saturate, so the unaged values are compared with
+  // limits that allow for the ageing of this word.
+  wire signed [  DIST_W:0] tr_gap_bb;
+  wire signed [  DIST_W:0] tr_gap_br;
+  wire signed [  DIST_W:0] tr_gap_rb;
+  wire signed [  DIST_W:0] tr_gap_rr;
+  wire                     tr_cross_bb;
+  wire                     tr_cross_br;
+  wire                     tr_cross_rb;
+  wire                     tr_cross_rr;
+  wire                     tr_cross_best;
+  wire                     tr_cross;
+  wire        [DIST_W-1:0] tr_cross_dist;
+
+  assign tr_gap_bb = $signed({1'b0, tr_bdist_q}) - $signed({1'b0, tr_prev_bdist_q});
+  assign tr_gap_br = $signed({1'b0, tr_bdist_q}) - $signed({1'b0, tr_prev_rdist_q});
+  assign tr_gap_rb = $signed({1'b0, tr_rdist_q}) - $signed({1'b0, tr_prev_bdist_q});
+  assign tr_gap_rr = $signed({1'b0, tr_rdist_q}) - $signed({1'b0, tr_prev_rdist_q});
+  assign tr_cross_bb = tr_bwide_q && tr_prev_bwide_q && (tr_gap_bb >= CROSS_LO) &&
+      (tr_gap_bb <= CROSS_HI);
+  assign tr_cross_br = tr_bwide_q && tr_prev_rwide_q && (tr_gap_br >= CROSS_LO) &&
+      (tr_gap_br <= CROSS_HI);
+  assign tr_cross_rb = tr_rwide_q && tr_prev_bwide_q && (tr_gap_rb >= CROSS_LO) &&
+      (tr_gap_rb <= CROSS_HI);
+  assign tr_cross_rr = tr_rwide_q && tr_prev_rwide_q && (tr_gap_rr >= CROSS_LO) &&
+      (tr_gap_rr <= CROSS_HI);
+  assign tr_cross_best = tr_cross_bb || tr_cross_br;
+  assign tr_cross = tr_prev_q && (tr_cross_best || tr_cross_rb || tr_cross_rr);
+  assign tr_cross_dist = tr_cross_best ? tr_dist_aged : tr_rdist_aged;
 
   // SPACING AND LENGTH CHECK, over one frame or two
   // A winner of a tracking window lies within 2048 of t, so the span fits.
@@ -193,7 +238,7 @@ module ag_tr_sync (
   assign tr_confirm = tr_track_close && tr_winner &&
       (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
   assign tr_track_miss = tr_track_close && !tr_confirm;
-  assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs);
+  assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs || tr_cross);
 
   // FINE EVENT
   wire signed [TIME_W-1:0] tr_err;
@@ -245,6 +290,7 @@ module ag_tr_sync (
   // NEXT LOCK STATE
   wire signed [ TIME_W-1:0] tr_time_ref;
   wire signed [ TIME_W-1:0] tr_time_later;
+  wire signed [ TIME_W-1:0] tr_time_cross;
   wire signed [ TIME_W-1:0] tr_time_on;
   reg signed  [ TIME_W-1:0] tr_time_next;
   reg                       tr_refok_next;
@@ -260,6 +306,7 @@ module ag_tr_sync (
 
   assign tr_time_ref = tr_pos - FRAME_LESS_WORD;
   assign tr_time_later = $signed({1'b0, tr_later_dist}) - FRAME_LESS_WORD;
+  assign tr_time_cross = $signed({1'b0, tr_cross_dist}) - FRAME_LESS_WORD;
   assign tr_time_on = tr_time_q - FRAME_LESS_WORD;
 
   always @(*) begin
@@ -279,7 +326,7 @@ module ag_tr_sync (
       if (tr_search_take) begin
         tr_refok_next  = 1'b1;
         tr_second_next = 1'b0;
-        tr_time_next   = tr_winner ? tr_time_ref : tr_time_later;
+        tr_time_next   = tr_winner ? tr_time_ref : tr_two_syncs ? tr_time_later : tr_time_cross;
       end
     end else if (tr_confirm) begin
       tr_miss_next = {COUNT_W{1'b0}};
@@ -367,17 +414,18 @@ module ag_tr_sync (
       tr_time_next - {{(TIME_W - ADJ_W) {tr_adj_q[ADJ_W-1]}}, tr_adj_q} : tr_time_next;
 
   // PAIR INTO THE WINDOW
-  // The window of a search that closed, of a reference that was dropped or
-  // of a tracking window that closed starts empty.
+  // A closed window, and a search window restarted by a defect, start empty.
+  // The pair of a closing search word enters as if the search went on, and a
+  // reference taken there clears the window at the register, which keeps the
+  // search decision off the compare and select paths below.
   wire                      tr_closed;
-  wire                      tr_drop;
-  wire                      tr_search_next;
   wire                      tr_in_window;
   wire                      tr_enter;
   wire                      tr_fresh;
   wire signed [ TIME_W-1:0] tr_pair_span;
   wire        [TOTAL_W-1:0] tr_base_best;
-  wire        [TOTAL_W-1:0] tr_base_runner;
+  wire        [ RANK_W-1:0] tr_base_rank;
+  wire        [ RANK_W-1:0] tr_base_runner;
   wire        [ DIST_W-1:0] tr_base_rdist;
   wire                      tr_base_rwide;
   wire        [ DIST_W-1:0] tr_base_dist;
@@ -389,17 +437,15 @@ module ag_tr_sync (
   wire                      tr_greater;
 
   assign tr_closed = tr_search_close || tr_track_close;
-  assign tr_drop = (tr_refok_q && !tr_refok_next) || (tr_search_close && tr_refok_next) ||
-      (!tr_refok_next && tr_defect_s3);
-  assign tr_search_next = !tr_refok_next && !tr_drop;
   assign tr_pair_span = tr_time_q - $signed({{(TIME_W - PDIST_W) {1'b0}}, tr_pair_dist_s3});
   assign tr_in_window = (tr_pair_span <= tr_width) && (tr_pair_span >= -tr_width);
   assign tr_enter = tr_pair_s3 && tr_pair_eligible_s3 &&
-      (tr_search_next || (tr_refok_next && !tr_closed && tr_in_window));
-  assign tr_fresh = tr_closed || tr_drop;
+      (tr_refok_q ? (!tr_track_close && tr_in_window) : !tr_defect_s3);
+  assign tr_fresh = tr_closed || (!tr_refok_q && tr_defect_s3);
 
   assign tr_base_best = tr_fresh ? {TOTAL_W{1'b0}} : tr_best_q;
-  assign tr_base_runner = tr_fresh ? {TOTAL_W{1'b0}} : tr_runner_q;
+  assign tr_base_rank = tr_fresh ? {RANK_W{1'b0}} : tr_brank_q;
+  assign tr_base_runner = tr_fresh ? {RANK_W{1'b0}} : tr_runner_q;
   assign tr_base_rdist = tr_fresh ? {DIST_W{1'b0}} : tr_rdist_aged;
   assign tr_base_rwide = !tr_fresh && tr_rwide_q;
   assign tr_base_dist = tr_fresh ? {DIST_W{1'b0}} : tr_dist_aged;
@@ -408,10 +454,11 @@ module ag_tr_sync (
   assign tr_base_last = !tr_fresh && tr_blast_q;
   assign tr_base_wdef = !tr_fresh && tr_wdef_q;
   assign tr_beside = tr_pair_neighbour_s3 && tr_base_last;
-  assign tr_greater = tr_pair_total_s3 > tr_base_best;
+  assign tr_greater = tr_pair_rank_s3 > tr_base_rank;
 
   reg [TOTAL_W-1:0] tr_best_next;
-  reg [TOTAL_W-1:0] tr_runner_next;
+  reg [ RANK_W-1:0] tr_brank_next;
+  reg [ RANK_W-1:0] tr_runner_next;
   reg [ DIST_W-1:0] tr_rdist_next;
   reg               tr_rwide_next;
   reg [ DIST_W-1:0] tr_bdist_next;
@@ -422,6 +469,7 @@ module ag_tr_sync (
 
   always @(*) begin
     tr_best_next    = tr_base_best;
+    tr_brank_next   = tr_base_rank;
     tr_runner_next  = tr_base_runner;
     tr_rdist_next   = tr_base_rdist;
     tr_rwide_next   = tr_base_rwide;
@@ -434,24 +482,25 @@ module ag_tr_sync (
     if (tr_enter) begin
       if (tr_greater) begin
         tr_best_next    = tr_pair_total_s3;
+        tr_brank_next   = tr_pair_rank_s3;
         tr_bdist_next   = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
         tr_bwide_next   = tr_pair_wide_s3;
         tr_bnarrow_next = tr_pair_narrow_s3;
         tr_blast_next   = 1'b1;
         if (!tr_beside) begin
-          tr_runner_next = tr_base_best;
+          tr_runner_next = tr_base_rank;
           tr_rdist_next  = tr_base_dist;
           tr_rwide_next  = tr_base_wide;
         end
-      end else if (!tr_beside && (tr_pair_total_s3 > tr_base_runner)) begin
-        tr_runner_next = tr_pair_total_s3;
+      end else if (!tr_beside && (tr_pair_rank_s3 > tr_base_runner)) begin
+        tr_runner_next = tr_pair_rank_s3;
         tr_rdist_next  = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
         tr_rwide_next  = tr_pair_wide_s3;
       end
     end
 
     // A defect word costs the tracking window its sync.
-    if (tr_refok_next && !tr_closed && (tr_time_q >= -tr_width) && tr_defect_s3) begin
+    if (tr_refok_q && !tr_closed && (tr_time_q >= -tr_width) && tr_defect_s3) begin
       tr_wdef_next = 1'b1;
     end
   end
@@ -459,8 +508,15 @@ module ag_tr_sync (
   // SEARCH WINDOW LENGTH
   wire [WORDS_W-1:0] tr_swords_next;
 
-  assign tr_swords_next = !tr_search_next ? {WORDS_W{1'b0}}
+  assign tr_swords_next = (tr_refok_q || tr_defect_s3 || tr_search_take) ? {WORDS_W{1'b0}}
       : tr_search_close ? {{(WORDS_W - 1) {1'b0}}, 1'b1} : tr_swords_q + 1'b1;
+
+  // CANDIDATES KEPT FOR THE NEXT SEARCH WINDOW
+  wire tr_prev_keep;
+  wire tr_prev_next;
+
+  assign tr_prev_keep = tr_search_close && !tr_search_take && !tr_defect_s3;
+  assign tr_prev_next = tr_search_close ? tr_prev_keep : tr_prev_q && !tr_refok_q && !tr_defect_s3;
 
   // STAGE 4
   always @(posedge clk or negedge rst_n) begin
@@ -481,17 +537,23 @@ module ag_tr_sync (
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
       tr_best_q       <= {TOTAL_W{1'b0}};
+      tr_brank_q      <= {RANK_W{1'b0}};
       tr_bdist_q      <= {DIST_W{1'b0}};
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
-      tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_runner_q     <= {RANK_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
       tr_adj_wait_q   <= {WAIT_W{1'b0}};
+      tr_prev_q       <= 1'b0;
+      tr_prev_bdist_q <= {DIST_W{1'b0}};
+      tr_prev_bwide_q <= 1'b0;
+      tr_prev_rdist_q <= {DIST_W{1'b0}};
+      tr_prev_rwide_q <= 1'b0;
     end else if (!regs_enable) begin
       tr_refok_q      <= 1'b0;
       tr_swords_q     <= {WORDS_W{1'b0}};
@@ -509,17 +571,23 @@ module ag_tr_sync (
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
       tr_best_q       <= {TOTAL_W{1'b0}};
+      tr_brank_q      <= {RANK_W{1'b0}};
       tr_bdist_q      <= {DIST_W{1'b0}};
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
-      tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_runner_q     <= {RANK_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
       tr_adj_wait_q   <= {WAIT_W{1'b0}};
+      tr_prev_q       <= 1'b0;
+      tr_prev_bdist_q <= {DIST_W{1'b0}};
+      tr_prev_bwide_q <= 1'b0;
+      tr_prev_rdist_q <= {DIST_W{1'b0}};
+      tr_prev_rwide_q <= 1'b0;
     end else if (tr_valid_s3) begin
       tr_refok_q      <= tr_refok_next;
       tr_swords_q     <= tr_swords_next;
@@ -536,16 +604,40 @@ module ag_tr_sync (
       tr_event_s4     <= tr_event;
       tr_event_err_s4 <= tr_err[SPAN_W-1:0];
       tr_freq_lost_s4 <= tr_freq_lock && !tr_flock_next;
-      tr_best_q       <= tr_best_next;
-      tr_bdist_q      <= tr_bdist_next;
-      tr_bwide_q      <= tr_bwide_next;
-      tr_bnarrow_q    <= tr_bnarrow_next;
-      tr_blast_q      <= tr_blast_next;
-      tr_runner_q     <= tr_runner_next;
-      tr_rdist_q      <= tr_rdist_next;
-      tr_rwide_q      <= tr_rwide_next;
-      tr_wdef_q       <= tr_wdef_next;
       tr_adj_wait_q   <= tr_adj_wait_next;
+
+      // A reference taken by a search window starts the tracking window empty.
+      if (tr_search_take) begin
+        tr_best_q    <= {TOTAL_W{1'b0}};
+        tr_brank_q   <= {RANK_W{1'b0}};
+        tr_bdist_q   <= {DIST_W{1'b0}};
+        tr_bwide_q   <= 1'b0;
+        tr_bnarrow_q <= 1'b0;
+        tr_blast_q   <= 1'b0;
+        tr_runner_q  <= {RANK_W{1'b0}};
+        tr_rdist_q   <= {DIST_W{1'b0}};
+        tr_rwide_q   <= 1'b0;
+        tr_wdef_q    <= 1'b0;
+      end else begin
+        tr_best_q    <= tr_best_next;
+        tr_brank_q   <= tr_brank_next;
+        tr_bdist_q   <= tr_bdist_next;
+        tr_bwide_q   <= tr_bwide_next;
+        tr_bnarrow_q <= tr_bnarrow_next;
+        tr_blast_q   <= tr_blast_next;
+        tr_runner_q  <= tr_runner_next;
+        tr_rdist_q   <= tr_rdist_next;
+        tr_rwide_q   <= tr_rwide_next;
+        tr_wdef_q    <= tr_wdef_next;
+      end
+
+      tr_prev_q <= tr_prev_next;
+      if (tr_prev_keep) begin
+        tr_prev_bdist_q <= tr_dist_aged;
+        tr_prev_bwide_q <= tr_bwide_q;
+        tr_prev_rdist_q <= tr_rdist_aged;
+        tr_prev_rwide_q <= tr_rwide_q;
+      end
       if (tr_event) begin
         tr_adj_err_q <= tr_err[SPAN_W-1:0];
         tr_adj_lag_q <= ({{(LAGGED_W - DIST_W) {1'b0}}, tr_dist_aged} + CORRECTION_LAG) *

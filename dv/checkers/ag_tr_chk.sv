@@ -7,6 +7,7 @@ module ag_tr_chk #(
     parameter int FRAC_BITS = 16,
     parameter int TIME_W = 16,
     parameter int TOTAL_W = 10,
+    parameter int RANK_W = 10,
     parameter int DIST_W = 15,
     parameter int WORDS_W = 10
 ) (
@@ -55,9 +56,17 @@ module ag_tr_chk #(
     input logic tr_refok,
     input logic [WORDS_W-1:0] tr_swords,
     input logic [TOTAL_W-1:0] tr_best,
-    input logic [TOTAL_W-1:0] tr_runner,
+    input logic [RANK_W-1:0] tr_brank,
+    input logic [RANK_W-1:0] tr_runner,
     input logic [DIST_W-1:0] tr_bdist,
     input logic tr_bwide,
+    input logic [DIST_W-1:0] tr_rdist,
+    input logic tr_rwide,
+    input logic tr_prev,
+    input logic [DIST_W-1:0] tr_prev_bdist,
+    input logic tr_prev_bwide,
+    input logic [DIST_W-1:0] tr_prev_rdist,
+    input logic tr_prev_rwide,
     input logic tr_bnarrow,
     input logic tr_wdef,
     input logic tr_search_close,
@@ -352,7 +361,7 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active) tr_refok |-> tr_swords == 0);
 
   ap_runner_below_best :
-  assert property (@(posedge clk) disable iff (!active) tr_runner <= tr_best);
+  assert property (@(posedge clk) disable iff (!active) tr_runner <= tr_brank);
 
   // A pair enters a tracking window only within its width, and the span of
   // the maximum does not change while the window is open.
@@ -373,7 +382,7 @@ module ag_tr_chk #(
 
   ap_accept_only_with_margin :
   assert property (@(posedge clk) disable iff (!active)
-      tr_winner |-> (tr_best - tr_runner) >= TOTAL_W'(margin) && (tr_bwide || tr_bnarrow));
+      tr_winner |-> (tr_brank - tr_runner) >= RANK_W'(2 * margin) && (tr_bwide || tr_bnarrow));
 
   ap_no_accept_in_defect :
   assert property (@(posedge clk) disable iff (!active) tr_winner |-> !tr_wdef);
@@ -391,6 +400,85 @@ module ag_tr_chk #(
   ap_reference_after_search_accept :
   assert property (@(posedge clk) disable iff (!active)
       sync_word && tr_search_close && tr_winner |=> tr_refok && tr_best == 0 && !tr_second);
+
+  // TWO SYNCS IN ONE SEARCH WINDOW, AND ACROSS TWO
+  // Both rules are taken again here from the window registers in eighths,
+  // with the ageing of the closing word, and checked on the next state.
+  localparam int FRAME = 15456;
+  localparam int PAIR_TOL = 1024;
+  localparam int SEARCH_SPAN = 512 * 32;
+
+  int   best_at;
+  int   runner_at;
+  int   sync_gap;
+  int   later_at;
+  logic two_rule;
+  logic cross_bb;
+  logic cross_br;
+  logic cross_rb;
+  logic cross_rr;
+  logic cross_rule;
+  int   cross_at;
+  logic search_none;
+
+  function automatic logic one_frame(int gap);
+    return gap >= FRAME - PAIR_TOL && gap <= FRAME + PAIR_TOL;
+  endfunction
+
+  assign best_at = (int'(tr_bdist) + 32 > 32767) ? 32767 : int'(tr_bdist) + 32;
+  assign runner_at = (int'(tr_rdist) + 32 > 32767) ? 32767 : int'(tr_rdist) + 32;
+  assign sync_gap = (runner_at > best_at) ? runner_at - best_at : best_at - runner_at;
+  assign later_at = (runner_at < best_at) ? runner_at : best_at;
+  assign two_rule = !tr_wdef && tr_bwide && tr_rwide && one_frame(sync_gap);
+  assign cross_bb = tr_bwide && tr_prev_bwide && one_frame(
+      int'(tr_prev_bdist) + SEARCH_SPAN - best_at
+  );
+  assign cross_br = tr_bwide && tr_prev_rwide && one_frame(
+      int'(tr_prev_rdist) + SEARCH_SPAN - best_at
+  );
+  assign cross_rb = tr_rwide && tr_prev_bwide && one_frame(
+      int'(tr_prev_bdist) + SEARCH_SPAN - runner_at
+  );
+  assign cross_rr = tr_rwide && tr_prev_rwide && one_frame(
+      int'(tr_prev_rdist) + SEARCH_SPAN - runner_at
+  );
+  assign cross_rule = tr_prev && (cross_bb || cross_br || cross_rb || cross_rr);
+  assign cross_at = (cross_bb || cross_br) ? best_at : runner_at;
+  assign search_none = !tr_winner && !two_rule && !cross_rule;
+
+  ap_two_syncs_take_the_later :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && !tr_winner && two_rule |=>
+      tr_refok && tr_time == TIME_W'(later_at - FRAME + 32) && tr_brank == 0 && !tr_prev);
+
+  ap_cross_window_takes_the_later :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && !tr_winner && !two_rule && cross_rule |=>
+      tr_refok && tr_time == TIME_W'(cross_at - FRAME + 32) && tr_brank == 0 && !tr_prev);
+
+  ap_search_without_sync_keeps_its_candidates :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && search_none && !tr_defect_s3 |=>
+      !tr_refok && tr_prev && tr_prev_bdist == DIST_W'($past(
+      best_at
+  )) && tr_prev_rdist == DIST_W'($past(
+      runner_at
+  )) && tr_prev_bwide == $past(
+      tr_bwide
+  ) && tr_prev_rwide == $past(
+      tr_rwide
+  ));
+
+  ap_search_without_sync_after_a_defect :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && search_none && tr_defect_s3 |=> !tr_refok && !tr_prev);
+
+  ap_defect_clears_the_candidates :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && !tr_refok && tr_defect_s3 |=> !tr_prev);
+
+  ap_candidates_only_while_searching :
+  assert property (@(posedge clk) disable iff (!active) tr_prev |-> !tr_refok);
 
   // The correction of a fine event falls three words later, inside an open window.
   ap_correction_in_open_window :
@@ -445,7 +533,18 @@ module ag_tr_chk #(
   // Two syncs in the search window, the later one taken without a winner
   cp_search_two_syncs :
   cover property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && !tr_winner ##1 tr_refok);
+      sync_word && tr_search_close && !tr_winner && two_rule ##1 tr_refok);
+
+  cp_cross_window_best :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && !tr_winner && !two_rule && cross_rule && (cross_bb || cross_br));
+
+  cp_cross_window_runner :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && !tr_winner && !two_rule && cross_rule && !cross_bb && !cross_br);
+
+  cp_search_candidates_kept :
+  cover property (@(posedge clk) disable iff (!active) $rose(tr_prev));
 
   cp_margin_refused :
   cover property (@(posedge clk) disable iff (!active)

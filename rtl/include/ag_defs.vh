@@ -54,6 +54,7 @@ localparam integer AG_LOOP_GAIN_W = 24;
 
 // SYNC DETECTOR, pairs of runs in eighths of a sample
 localparam integer AG_TR_TOTAL_W = 10;  // pair total
+localparam integer AG_TR_RANK_W = 10;  // pair rank, twice the total less the imbalance
 localparam integer AG_TR_PAIR_DIST_W = 10;  // reference point of a pair to the next word
 localparam [9:0] AG_TR_SEARCH_WORDS = 10'd512;  // one frame plus the capture range
 
