@@ -8,7 +8,8 @@ the cases R13 to R17. The redesign of the timing acquisition and lock
 detector got the same review, from the requirements and the plan of the
 change alone, which gave R18 to R26. The later change of the sync
 detector to the window maximum of the pair totals was reviewed the same
-way and gave R27 to R31. Each row gives the failing case, its severity, the
+way and gave R27 to R31, and the ranking of the pairs with the cross-window
+rule gave R32 to R40. Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
 of them pass.
@@ -285,14 +286,15 @@ of them pass.
        only the 8T-9T pair, and at -4% takes it as the reference (about
        0.26% of search windows).
      - low
-     - Reduced. The 8T-9T pair ranks about 4 eighths below its total
-       (imbalance near 7.7 eighths), so alone in a window it leads an
-       8T-8T pair by about 5 eighths, below SYNC_MARGIN, and the window is
-       usually lost. The cross-window rule then takes the sync of the next
-       window, which follows the 8T-9T pair by one frame less 9T. When the
-       pair does pass the margin the shifted reference costs one more fine
-       event, as a 9T shift does. None of the late runs of the lock tests
-       came from this case.
+     - Reduced. The rank lowers the 8T-9T pair by about 3.8 eighths and an
+       8T-8T rival by about 2.2, so alone in a window the pair leads such a
+       rival by about 5.1 eighths instead of 6.7 (SD near 4.7), and passes
+       SYNC_MARGIN in about 27% of such windows instead of 38%. Otherwise
+       the window is lost, and the sync of the next window follows the pair
+       by one frame less 9T, so the cross-window rule confirms it with a
+       fine event of 9T. When the pair does pass the margin the shifted
+       reference costs one more fine event, as a 9T shift does. None of the
+       late runs of the lock tests came from this case.
      - model test of the cross-window rule on this case
        (``test_lost_window_with_the_pair_beside_the_sync``),
        ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
@@ -310,9 +312,104 @@ of them pass.
        by 11.5 eighths of rank, and it locks at 5,127 bits instead of
        8,990 in the model. Seed 1708 loses both of its first windows by
        rank as well (leads of 1 and 2 eighths), and the cross-window rule
-       takes the sync of the second window. It locks at 7,137 bits instead
-       of 8,555. The margin loss per 8T-8T pair is stated in the
+       confirms the sync of the second window against that of the first.
+       It locks at 4,919 bits instead of 8,555. The margin loss per 8T-8T pair is stated in the
        separation budget of the timing notes.
      - model tests of the cross-window rule
-       (``test_cross_window_takes_the_sync_one_frame_after_the_last_window``),
+       (``test_cross_window_confirms_the_sync_one_frame_after_the_last_window``),
        ``test-lock_random_start``, ``test-model-targets``
+   * - R32
+     - Cross-window rule without a test on the pair itself: when one of
+       the two windows holds no sync candidate, a data pair lies in the
+       2,048-eighth band one frame after a stored candidate with a
+       probability near 1/8 per combination, up to 41% over four, and the
+       reference lands on it.
+     - medium
+     - The current candidate must pass the ``dev`` test of a tracking
+       window at the rate of its spacing (an 8T-8T pair at +4% reads
+       about 15 eighths short) and lie at most a frame back. The
+       combination (runner-up, runner-up) is kept, because with the test
+       a data pair must fall in the band and also read within TOTAL_TOL
+       of 18T.
+     - ``test_cross_window_needs_a_total_that_fits_the_spacing``,
+       ``ap_cross_window_confirms``, ``test-lock_random_start``
+   * - R33
+     - Fixed order of the combinations: with the merged pair of seed 1708
+       reading 146 (66 and 80) it outranks the sync of 142, follows the
+       stored 8T-8T pair (span -374, ``dev`` 5) and is taken ahead of the
+       sync that follows the stored sync.
+     - low
+     - Not fixed. It needs a lost first window, a merged pair that
+       outranks the sync of the second (0.6% of merged pairs come within 8
+       eighths of the sync) and lies in the band of the stored runner-up,
+       with its ``dev`` inside TOTAL_TOL. Taking only unanimous
+       combinations would lose seed 1708 itself, where (sync, sync) and
+       (merged, 8T-8T) both follow. The reference on the wrong pair costs
+       the frames of a failed tracking window.
+     - ``test_cross_window_order_of_the_candidates``
+   * - R34
+     - The cross-window rule takes the 8T-9T pair of the second window
+       when it outranks the sync there, which places the reference about
+       70 eighths early and makes the fine event 0.45% wrong.
+     - low
+     - Not fixed. It needs a lost first window (7.7% at +4%) and the
+       8T-9T pair ahead of the sync in the second (about 1.4%), so about
+       0.1% of runs. The next spacing corrects it, at the cost of a frame,
+       as for a 9T shift in a tracking window.
+     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``
+   * - R35
+     - A search window with stored candidates can also hold two syncs by
+       the in-window rule (a late sync and an 8T-8T pair one frame before
+       it), and the earlier rule took the data pair.
+     - low
+     - The cross-window rule is tried before the two-sync rule.
+     - ``test_order_of_winner_cross_window_and_two_syncs``,
+       ``cp_search_two_syncs``
+   * - R36
+     - The budget does not give lock within 8,000 bits on every run: a
+       second window in which nothing follows, or a first tracking window
+       that loses its sync to the margin, costs one or two frames.
+     - low
+     - Stated in the separation budget of the timing notes, without a
+       measured rate. A lost first window now costs no frame when the
+       second window holds its sync, with or without a clear winner.
+     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
+       ``test-lock_random_start``, ``test-model-targets``
+   * - R37
+     - A defect word at the closing word of a search window: the plan did
+       not say whether the candidates are stored or cleared, or whether a
+       take is allowed.
+     - low
+     - The close uses the window as it stands, so a take is allowed, and
+       a defect word then clears the stored candidates.
+     - ``test_cross_window_needs_two_windows_in_a_row``,
+       ``ap_search_without_sync_after_a_defect``
+   * - R38
+     - The plan let the pair of a tracking close word, or of a word that
+       drops the reference, open the next window, unlike step 5 of the
+       sync timing.
+     - low
+     - The RTL enters a pair as in a search window only while ``refok =
+       0`` before the word, clears the window at the register on a take,
+       and enters nothing at a tracking close. A drop happens only at a
+       tracking close. The model and the RTL agree word by word in the
+       top-level tests.
+     - ``ap_defect_restarts_search``, ``test-e2e_directed``, the lock
+       tests
+   * - R39
+     - Stored candidates that survive a disable would be compared with
+       the first window of the next run.
+     - low
+     - The stored candidates have start values and are cleared by a
+       disable and by ``rst_n`` with the rest of the sync state.
+     - ``test_cross_window_needs_two_windows_in_a_row``,
+       ``ap_disable_clears_the_candidates``
+   * - R40
+     - SYNC_MARGIN against a rank in sixteenths was ambiguous: a lead of
+       15 sixteenths passes on halved ranks and fails on the doubled
+       margin.
+     - low
+     - The rule is ``brank - runner >= 2*SYNC_MARGIN`` in the notes, the
+       model and the assertions.
+     - ``test_acceptance_needs_the_margin_the_runs_and_no_defect``,
+       ``ap_accept_only_with_margin``

@@ -54,8 +54,10 @@ module ag_tr_sync (
   localparam [DIST_W-1:0] PAIR_GAP_LO = 15'd14432;  // two syncs one frame apart, 15456 - 1024
   localparam [DIST_W-1:0] PAIR_GAP_HI = 15'd16480;  // 15456 + 1024
   // A candidate of the last search window lies 16384 further back at the close of this one.
-  localparam signed [DIST_W:0] CROSS_LO = -16'sd128;  // 16384 - 16480 less the ageing
-  localparam signed [DIST_W:0] CROSS_HI = 16'sd1920;  // 16384 - 14432 less the ageing
+  localparam integer CROSS_W = DIST_W + 2;
+  localparam signed [CROSS_W-1:0] CROSS_OFFSET = 17'sd896;  // 16384 - 15456 less the ageing
+  localparam signed [CROSS_W-1:0] CROSS_TOL = 17'sd1024;
+  localparam [DIST_W-1:0] CROSS_NEAR = 15'd15424;  // one frame less the ageing
   localparam [WORDS_W-1:0] SEARCH_WORDS = AG_TR_SEARCH_WORDS;
   localparam signed [TIME_W-1:0] WORD_EIGHTHS = 16'sd32;
   localparam signed [TIME_W-1:0] FRAME_LESS_WORD = 16'sd15424;  // 15456 - 32
@@ -130,6 +132,7 @@ module ag_tr_sync (
   reg                       tr_bnarrow_q;
   reg                       tr_blast_q;  // the best pair is the last pair formed
   reg        [  RANK_W-1:0] tr_runner_q;  // rank of the runner-up
+  reg        [ TOTAL_W-1:0] tr_rtotal_q;
   reg        [  DIST_W-1:0] tr_rdist_q;
   reg                       tr_rwide_q;
   reg                       tr_wdef_q;
@@ -190,33 +193,91 @@ module ag_tr_sync (
   // CROSS-WINDOW RULE
   // Search distances never saturate, so the unaged values are compared with
   // limits that allow for the ageing of this word.
-  wire signed [  DIST_W:0] tr_gap_bb;
-  wire signed [  DIST_W:0] tr_gap_br;
-  wire signed [  DIST_W:0] tr_gap_rb;
-  wire signed [  DIST_W:0] tr_gap_rr;
-  wire                     tr_cross_bb;
-  wire                     tr_cross_br;
-  wire                     tr_cross_rb;
-  wire                     tr_cross_rr;
-  wire                     tr_cross_best;
-  wire                     tr_cross;
-  wire        [DIST_W-1:0] tr_cross_dist;
+  wire signed [CROSS_W-1:0] tr_span_bb;
+  wire signed [CROSS_W-1:0] tr_span_br;
+  wire signed [CROSS_W-1:0] tr_span_rb;
+  wire signed [CROSS_W-1:0] tr_span_rr;
+  wire signed [  DEV_W-1:0] tr_best_less;
+  wire signed [  DEV_W-1:0] tr_runner_less;
+  wire                      tr_best_near;
+  wire                      tr_runner_near;
+  wire                      tr_follow_bb;
+  wire                      tr_follow_br;
+  wire                      tr_follow_rb;
+  wire                      tr_follow_rr;
+  wire                      tr_cross_best;
+  wire                      tr_cross;
+  // A span that follows lies within 1024, so its top bit is a copy of the sign.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CROSS_W-1:0] tr_cross_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ TIME_W-1:0] tr_cross_err;
+  wire        [ DIST_W-1:0] tr_cross_dist;
 
-  assign tr_gap_bb = $signed({1'b0, tr_bdist_q}) - $signed({1'b0, tr_prev_bdist_q});
-  assign tr_gap_br = $signed({1'b0, tr_bdist_q}) - $signed({1'b0, tr_prev_rdist_q});
-  assign tr_gap_rb = $signed({1'b0, tr_rdist_q}) - $signed({1'b0, tr_prev_bdist_q});
-  assign tr_gap_rr = $signed({1'b0, tr_rdist_q}) - $signed({1'b0, tr_prev_rdist_q});
-  assign tr_cross_bb = tr_bwide_q && tr_prev_bwide_q && (tr_gap_bb >= CROSS_LO) &&
-      (tr_gap_bb <= CROSS_HI);
-  assign tr_cross_br = tr_bwide_q && tr_prev_rwide_q && (tr_gap_br >= CROSS_LO) &&
-      (tr_gap_br <= CROSS_HI);
-  assign tr_cross_rb = tr_rwide_q && tr_prev_bwide_q && (tr_gap_rb >= CROSS_LO) &&
-      (tr_gap_rb <= CROSS_HI);
-  assign tr_cross_rr = tr_rwide_q && tr_prev_rwide_q && (tr_gap_rr >= CROSS_LO) &&
-      (tr_gap_rr <= CROSS_HI);
-  assign tr_cross_best = tr_cross_bb || tr_cross_br;
-  assign tr_cross = tr_prev_q && (tr_cross_best || tr_cross_rb || tr_cross_rr);
+  assign tr_span_bb = $signed(
+      {2'b00, tr_prev_bdist_q}
+  ) - $signed(
+      {2'b00, tr_bdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_span_br = $signed(
+      {2'b00, tr_prev_rdist_q}
+  ) - $signed(
+      {2'b00, tr_bdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_span_rb = $signed(
+      {2'b00, tr_prev_bdist_q}
+  ) - $signed(
+      {2'b00, tr_rdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_span_rr = $signed(
+      {2'b00, tr_prev_rdist_q}
+  ) - $signed(
+      {2'b00, tr_rdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_best_less = $signed({2'b00, tr_best_q}) - SYNC_TOTAL;
+  assign tr_runner_less = $signed({2'b00, tr_rtotal_q}) - SYNC_TOTAL;
+  assign tr_best_near = tr_bwide_q && (tr_bdist_q <= CROSS_NEAR);
+  assign tr_runner_near = tr_rwide_q && (tr_rdist_q <= CROSS_NEAR);
+
+  // A candidate follows when the spacing is within the tolerance and the
+  // pair total fits the rate that the spacing implies.
+  function automatic follows;
+    input signed [CROSS_W-1:0] span;
+    input signed [DEV_W-1:0] total_less;
+    input [COUNT_W-1:0] tol;
+    reg signed [DEV_W-1:0] rate;
+    reg signed [DEV_W-1:0] dev;
+    reg signed [DEV_W-1:0] tol_wide;
+    begin
+      rate = {{(DEV_W - CROSS_W + 7) {span[CROSS_W-1]}}, span[CROSS_W-1:7]};
+      dev = total_less - rate;
+      tol_wide = $signed({{(DEV_W - COUNT_W) {1'b0}}, tol});
+      follows = (span <= CROSS_TOL) && (span >= -CROSS_TOL) && (dev <= tol_wide) &&
+          (dev >= -tol_wide);
+    end
+  endfunction
+
+  assign tr_follow_bb = tr_best_near && tr_prev_bwide_q && follows(
+      tr_span_bb, tr_best_less, tr_cfg_total_tol
+  );
+  assign tr_follow_br = tr_best_near && tr_prev_rwide_q && follows(
+      tr_span_br, tr_best_less, tr_cfg_total_tol
+  );
+  assign tr_follow_rb = tr_runner_near && tr_prev_bwide_q && follows(
+      tr_span_rb, tr_runner_less, tr_cfg_total_tol
+  );
+  assign tr_follow_rr = tr_runner_near && tr_prev_rwide_q && follows(
+      tr_span_rr, tr_runner_less, tr_cfg_total_tol
+  );
+  assign tr_cross_best = tr_follow_bb || tr_follow_br;
+
+  // An accepted winner is the only candidate of its window.
+  assign tr_cross = tr_prev_q && (tr_cross_best || (!tr_winner && (tr_follow_rb || tr_follow_rr)));
+  assign tr_cross_span = tr_follow_bb ? tr_span_bb : tr_follow_br ? tr_span_br
+      : tr_follow_rb ? tr_span_rb : tr_span_rr;
   assign tr_cross_dist = tr_cross_best ? tr_dist_aged : tr_rdist_aged;
+
+  assign tr_cross_err = tr_cross_span[TIME_W-1:0];
 
   // SPACING AND LENGTH CHECK, over one frame or two
   // A winner of a tracking window lies within 2048 of t, so the span fits.
@@ -228,6 +289,7 @@ module ag_tr_sync (
   wire                     tr_confirm;
   wire                     tr_track_miss;
   wire                     tr_search_take;
+  wire                     tr_search_confirm;
 
   assign tr_span = tr_time_q - tr_pos;
   assign tr_span_rate = tr_second_q ? {{4{tr_span[TIME_W-1]}}, tr_span[TIME_W-1:8]}
@@ -239,6 +301,7 @@ module ag_tr_sync (
       (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
   assign tr_track_miss = tr_track_close && !tr_confirm;
   assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs || tr_cross);
+  assign tr_search_confirm = tr_search_close && tr_cross;
 
   // FINE EVENT
   wire signed [TIME_W-1:0] tr_err;
@@ -250,13 +313,14 @@ module ag_tr_sync (
   wire                     tr_event;
 
   assign tr_halve = tr_second_q || (tr_plock_block && tr_strike_q);
-  assign tr_err = tr_halve ? (tr_span >>> 1) : tr_span;
+  assign tr_err = !tr_refok_q ? tr_cross_err : tr_halve ? (tr_span >>> 1) : tr_span;
   assign tr_dead_wide = $signed({{(TIME_W - 6) {1'b0}}, tr_fine_dead});
   assign tr_event_span = (tr_err > tr_dead_wide) || (tr_err < -tr_dead_wide);
   assign tr_span_wide = (tr_span > tr_dead_wide) || (tr_span < -tr_dead_wide);
   assign tr_strike_event = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
       tr_span_wide;
-  assign tr_event = (tr_confirm && !tr_plock_block && tr_event_span) || tr_strike_event;
+  assign tr_event = ((tr_confirm || tr_search_confirm) && !tr_plock_block && tr_event_span) ||
+      tr_strike_event;
 
   // REFERENCE MOVE IN PHASE LOCK, an eighth of the clipped span
   wire signed [TIME_W-1:0] tr_tol_wide;
@@ -326,7 +390,12 @@ module ag_tr_sync (
       if (tr_search_take) begin
         tr_refok_next  = 1'b1;
         tr_second_next = 1'b0;
-        tr_time_next   = tr_winner ? tr_time_ref : tr_two_syncs ? tr_time_later : tr_time_cross;
+        tr_time_next   = tr_cross ? tr_time_cross : tr_winner ? tr_time_ref : tr_time_later;
+        // A sync one frame after a candidate of the last window confirms at once.
+        if (tr_cross) begin
+          tr_flock_next = 1'b1;
+          tr_miss_next  = {COUNT_W{1'b0}};
+        end
       end
     end else if (tr_confirm) begin
       tr_miss_next = {COUNT_W{1'b0}};
@@ -405,6 +474,10 @@ module ag_tr_sync (
   assign tr_score_restart = tr_event || (tr_plock_block && !tr_plock_next);
 
   // REFERENCE CORRECTION, due at the third word after the event
+  wire [DIST_W-1:0] tr_event_dist;
+
+  assign tr_event_dist = tr_refok_q ? tr_dist_aged : tr_cross_dist;
+
   wire [WAIT_W-1:0] tr_adj_wait_next;
   wire signed [TIME_W-1:0] tr_time_adj;
 
@@ -426,6 +499,7 @@ module ag_tr_sync (
   wire        [TOTAL_W-1:0] tr_base_best;
   wire        [ RANK_W-1:0] tr_base_rank;
   wire        [ RANK_W-1:0] tr_base_runner;
+  wire        [TOTAL_W-1:0] tr_base_rtotal;
   wire        [ DIST_W-1:0] tr_base_rdist;
   wire                      tr_base_rwide;
   wire        [ DIST_W-1:0] tr_base_dist;
@@ -446,6 +520,7 @@ module ag_tr_sync (
   assign tr_base_best = tr_fresh ? {TOTAL_W{1'b0}} : tr_best_q;
   assign tr_base_rank = tr_fresh ? {RANK_W{1'b0}} : tr_brank_q;
   assign tr_base_runner = tr_fresh ? {RANK_W{1'b0}} : tr_runner_q;
+  assign tr_base_rtotal = tr_fresh ? {TOTAL_W{1'b0}} : tr_rtotal_q;
   assign tr_base_rdist = tr_fresh ? {DIST_W{1'b0}} : tr_rdist_aged;
   assign tr_base_rwide = !tr_fresh && tr_rwide_q;
   assign tr_base_dist = tr_fresh ? {DIST_W{1'b0}} : tr_dist_aged;
@@ -459,6 +534,7 @@ module ag_tr_sync (
   reg [TOTAL_W-1:0] tr_best_next;
   reg [ RANK_W-1:0] tr_brank_next;
   reg [ RANK_W-1:0] tr_runner_next;
+  reg [TOTAL_W-1:0] tr_rtotal_next;
   reg [ DIST_W-1:0] tr_rdist_next;
   reg               tr_rwide_next;
   reg [ DIST_W-1:0] tr_bdist_next;
@@ -471,6 +547,7 @@ module ag_tr_sync (
     tr_best_next    = tr_base_best;
     tr_brank_next   = tr_base_rank;
     tr_runner_next  = tr_base_runner;
+    tr_rtotal_next  = tr_base_rtotal;
     tr_rdist_next   = tr_base_rdist;
     tr_rwide_next   = tr_base_rwide;
     tr_bdist_next   = tr_base_dist;
@@ -489,11 +566,13 @@ module ag_tr_sync (
         tr_blast_next   = 1'b1;
         if (!tr_beside) begin
           tr_runner_next = tr_base_rank;
+          tr_rtotal_next = tr_base_best;
           tr_rdist_next  = tr_base_dist;
           tr_rwide_next  = tr_base_wide;
         end
       end else if (!tr_beside && (tr_pair_rank_s3 > tr_base_runner)) begin
         tr_runner_next = tr_pair_rank_s3;
+        tr_rtotal_next = tr_pair_total_s3;
         tr_rdist_next  = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
         tr_rwide_next  = tr_pair_wide_s3;
       end
@@ -543,6 +622,7 @@ module ag_tr_sync (
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
       tr_runner_q     <= {RANK_W{1'b0}};
+      tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
@@ -577,6 +657,7 @@ module ag_tr_sync (
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
       tr_runner_q     <= {RANK_W{1'b0}};
+      tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
@@ -615,6 +696,7 @@ module ag_tr_sync (
         tr_bnarrow_q <= 1'b0;
         tr_blast_q   <= 1'b0;
         tr_runner_q  <= {RANK_W{1'b0}};
+        tr_rtotal_q  <= {TOTAL_W{1'b0}};
         tr_rdist_q   <= {DIST_W{1'b0}};
         tr_rwide_q   <= 1'b0;
         tr_wdef_q    <= 1'b0;
@@ -626,6 +708,7 @@ module ag_tr_sync (
         tr_bnarrow_q <= tr_bnarrow_next;
         tr_blast_q   <= tr_blast_next;
         tr_runner_q  <= tr_runner_next;
+        tr_rtotal_q  <= tr_rtotal_next;
         tr_rdist_q   <= tr_rdist_next;
         tr_rwide_q   <= tr_rwide_next;
         tr_wdef_q    <= tr_wdef_next;
@@ -640,7 +723,7 @@ module ag_tr_sync (
       end
       if (tr_event) begin
         tr_adj_err_q <= tr_err[SPAN_W-1:0];
-        tr_adj_lag_q <= ({{(LAGGED_W - DIST_W) {1'b0}}, tr_dist_aged} + CORRECTION_LAG) *
+        tr_adj_lag_q <= ({{(LAGGED_W - DIST_W) {1'b0}}, tr_event_dist} + CORRECTION_LAG) *
             EVENT_SCALE;
       end
     end

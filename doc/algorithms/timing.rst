@@ -295,7 +295,7 @@ The winner of a window is *accepted* when
 with ``flock`` before the word. A window without an accepted winner gives
 no sync, except for a search window that holds two syncs or that finds
 its sync one frame after a candidate of the search window before it
-(below). This covers a blank, a defect, a window that missed its sync and
+(below), which comes first. This covers a blank, a defect, a window that missed its sync and
 a window of heavy noise. The total of the winner, not its rank, is checked
 against the spacing (``dev`` in the sync timing).
 
@@ -318,10 +318,11 @@ Cross-window rule
 A search window can also lose its single sync to the margin, most often
 to an 8T-8T pair that reads long at +4% (section "Separation budget").
 Search windows follow each other by exactly 512 words, so a sync of the
-next window lies one frame after the sync of the lost one, and the frame
-period decides between the candidates of two windows in a row. A search
-window that closes without an accepted winner and without two syncs keeps
-its best pair and runner-up:
+next window lies one frame after the sync of the lost one. The frame
+period then decides between the candidates of the two windows, and the
+spacing of the two syncs measures the frequency at once, as a tracking
+window would. A search window that closes without a reference keeps its
+best pair and runner-up:
 
 .. list-table::
    :header-rows: 1
@@ -344,23 +345,40 @@ its best pair and runner-up:
      - 0
      - ``bwide`` and ``rwide`` of that window at its close
 
-At the close of the next search window, 16384 eighths later, a current
-candidate (distance *c*, wide flag *w*) *follows* a previous one (distance
-*p*, wide flag *v*) when
+The window itself also keeps the total of its runner-up (``rtotal``, 0 to
+176, start 0), which is set with ``runner`` and reset with the window. At
+the close of the next search window, 16384 eighths later, a current
+candidate (distance *c*, total *v*, wide flag *w*) *follows* a previous
+one (distance *p*, wide flag *u*) when
 
 .. code-block:: text
 
-   w = 1  and  v = 1  and  15456 - 1024 <= p + 16384 - c <= 15456 + 1024
+   span = p + 16384 - c - 15456
+   w = 1  and  u = 1  and  c <= 15456  and  |span| <= 1024  and
+   |v - 144 - (span >> 7)| <= TOTAL_TOL
+
+The test on the total is ``dev`` of a tracking window, and it keeps out an
+8T-8T pair, which reads about 15 eighths short at the rate of its spacing.
+A candidate more than a frame back is left out, because the sync after it
+may already have passed and its tracking window would close while the
+correction of the fine event is still due.
 
 The combinations are tried in the order (``bdist``, ``pbdist``),
-(``bdist``, ``prdist``), (``rdist``, ``pbdist``), (``rdist``, ``prdist``),
-and the current candidate of the first that follows becomes the reference,
-as in step 1 of the sync timing. Then ``prev = 0``. A search window that
-closes without a reference sets ``prev = 1`` and stores its own
-candidates, so the rule always looks one window back. A defect word while
-``refok = 0`` sets ``prev = 0``, including the closing word itself,
-because the next window then starts later. Empty candidates are never
-wide.
+(``bdist``, ``prdist``), (``rdist``, ``pbdist``), (``rdist``,
+``prdist``). When the window has an accepted winner only the first two
+are tried, so the rule never passes over a clear winner. The current
+candidate of the first combination that follows is a confirmed sync: ``refok
+= 1``, ``miss = 0`` and the rules for ``P = 0`` in step 2 of the sync
+timing apply with that ``span`` and the candidate as the winner. So
+``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
+``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
+correction as for a tracking window. Then ``prev = 0``.
+
+A search window that closes without a reference sets ``prev = 1`` and
+stores its own candidates, so the rule always looks one window back. A
+defect word while ``refok = 0`` sets ``prev = 0``, the closing word
+included, because the next window then starts later. The close itself
+uses the window as it stands. Empty candidates are never wide.
 
 A distance inside a search window stays below 17,407 eighths (a pair
 point at most 1,023 eighths back, aged by 512 words), so it never
@@ -437,14 +455,13 @@ With a reference held, ``W = 1024 << second`` is the half width of the
 tracking window.
 
 1. Search window (``refok = 0``). When ``swords = 512`` the window closes.
-   If its winner is accepted it becomes the reference: ``refok = 1``,
-   ``second = 0``, ``tsync = bdist - 15456``. Otherwise, if the window
-   holds two syncs, the later of the two pairs becomes the reference in
-   the same way, with ``tsync = min(bdist, rdist) - 15456``. Otherwise,
-   if a current candidate follows a previous one (cross-window rule), it
-   becomes the reference with ``tsync`` its distance less 15456. The window
-   resets, and ``prev`` is set as that section states. Nothing else
-   changes.
+   If a current candidate follows a previous one (cross-window rule), it
+   is a confirmed sync as that section states. Otherwise, if the winner is
+   accepted it becomes the reference: ``refok = 1``, ``second = 0``,
+   ``tsync = bdist - 15456``. Otherwise, if the window holds two syncs,
+   the later of the two pairs becomes the reference in the same way, with
+   ``tsync = min(bdist, rdist) - 15456``. The window resets, and ``prev``
+   is set as the cross-window rule states. Nothing else changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -1045,8 +1062,17 @@ at four start points, the sync led its best rival that shares no run with
 it by less than 8 eighths in 7.7% of windows at +4% and 2.3% at -4% (11.7%
 and 7.2% on the total alone), and was outranked in none of 351 and 348
 windows (4.6% and 0.6% on the total alone). A window lost to the margin
-is recovered by the cross-window rule when the next one is lost too, so
-a sync is seldom missed twice. We did not measure the pairs of variant A
+costs no frame when the next search window finds the sync one frame
+later, whether that window has a clear winner or not, because the two
+syncs then give the fine event at its close.
+
+Two cases remain, and we did not measure their rates. A second search
+window in which no candidate follows (its sync outranked by two pairs,
+lost to a merged run, or more than a frame back) leaves the reference to
+the window after it. A first tracking window covers 2,048 of the 16,384
+eighths of a search window, so it loses its sync to the margin in roughly
+an eighth as many cases as a search window does. Either costs one or two
+frames, and a run with both can lock after 8,000 bits. We did not measure the pairs of variant A
 in this way. Its lock cases are in the results below.
 
 Closed-loop results
@@ -1097,8 +1123,8 @@ tests, which runs outside CI.
    * - 1.2 Gbit/s
      - -4%
      - 20 of 20
-     - 4,443
-     - 4,957
+     - 4,444
+     - 6,887
    * - 0.8 Gbit/s
      - +4%
      - 19 of 20
@@ -1107,7 +1133,7 @@ tests, which runs outside CI.
    * - 0.8 Gbit/s
      - -4%
      - 20 of 20
-     - 4,954
+     - 4,699
      - 6,930
 
 Frequency lock came at a median of 4,097 bits. The two late runs have
@@ -1121,8 +1147,17 @@ these causes:
   near bit 4,600, but two blocks below zero clear it under the middle gear
   and the loop relocks at 10,242 bits. The sync detector plays no part.
 
-With SYNC_MARGIN at 4 and 6 the same two runs were late, and at 2 four
-(a data pair taken for the sync). In variant A the target cases of the
+The table is for the ranked pairs and the cross-window rule. Against the
+window maximum of the pair totals, four runs moved by a frame and the rest
+did not change. Seeds 504, 505 and 506 at 0.8 Gbit/s and -4% had lost
+their first search window to the margin against pairs of uneven runs, and
+now take it, so they lock at 4,440 to 4,953 bits instead of 6,376 to
+6,889. Seed 407 at 1.2 Gbit/s and -4% now loses its first window, because
+its sync reads 68 and 75 eighths (imbalance 7) against an 8T-8T pair of
+66 and 69, a lead of 6 eighths of rank where the totals led by 8. It locks
+at 6,887 bits instead of 4,442. With the window maximum of the totals,
+SYNC_MARGIN at 4 and 6 left the same two runs late, and at 2 four (a data
+pair taken for the sync). In variant A the target cases of the
 model tests (channel seeds 4600 to 4604, 4700 to 4704 and 4800 to 4804 at
 both offsets, and 4705 at -4%, 31 runs of 32,000 bits) all locked within
 8,000 bits. The full variant A study and the model studies of extreme

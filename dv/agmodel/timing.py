@@ -119,6 +119,7 @@ class WindowMax:
         self.narrow = 0
         self.last = 0
         self.runner = 0
+        self.rtotal = 0
         self.rdist = 0
         self.rwide = 0
         self.defect = 0
@@ -127,8 +128,9 @@ class WindowMax:
         self.dist = min(self.dist + 32, DIST_MAX)
         self.rdist = min(self.rdist + 32, DIST_MAX)
 
-    def _second(self, rank, dist, wide):
+    def _second(self, rank, total, dist, wide):
         self.runner = rank
+        self.rtotal = total
         self.rdist = dist
         self.rwide = wide
 
@@ -138,7 +140,7 @@ class WindowMax:
         beside = neighbour and self.last
         if rank > self.rank:
             if not beside:
-                self._second(self.rank, self.dist, self.wide)
+                self._second(self.rank, self.best, self.dist, self.wide)
             self.best = total
             self.rank = rank
             self.dist = distance
@@ -147,7 +149,7 @@ class WindowMax:
             self.last = 1
             return
         if not beside and rank > self.runner:
-            self._second(rank, distance, wide)
+            self._second(rank, total, distance, wide)
         self.last = 0
 
     def accepted(self, margin, flock):
@@ -164,20 +166,6 @@ class WindowMax:
     def candidates(self):
         """Distance and wide flag of the best pair and of the runner-up."""
         return ((self.dist, self.wide), (self.rdist, self.rwide))
-
-
-def cross_window(previous, current):
-    """Distance of the first current candidate that lies one frame after a
-    candidate of the previous search window, or None. previous holds the
-    candidates at the close of the window before, SEARCH_SPAN earlier."""
-    if previous is None:
-        return None
-    for dist, wide in current:
-        for before, before_wide in previous:
-            gap = before + SEARCH_SPAN - dist
-            if wide and before_wide and FRAME - PAIR_TOL <= gap <= FRAME + PAIR_TOL:
-                return dist
-    return None
 
 
 class TimingLoop:
@@ -305,20 +293,31 @@ class TimingLoop:
             if self.swords == SEARCH_WORDS:
                 closed = True
                 self.swords = 0
-                if window.accepted(f["sync_margin"], flock_before):
+                later = None
+                winner = window.accepted(f["sync_margin"], flock_before)
+                follows = self._cross_window(winner)
+                if follows is None and winner:
                     later = window.dist
-                elif window.two_syncs():
+                elif follows is None and window.two_syncs():
                     # The margin fails on two syncs, and the later one
                     # becomes the reference
                     later = min(window.dist, window.rdist)
-                else:
-                    later = cross_window(self.previous, window.candidates())
-                self.previous = window.candidates() if later is None else None
+                self.previous = None
                 if later is not None:
                     self.accepted = (window.best, later)
                     self.refok = 1
                     self.second = 0
                     self.tsync = later - FRAME
+                elif follows is not None:
+                    # A sync one frame after a sync of the last window
+                    # confirms at once, as a tracking window would.
+                    total, pos, span = follows
+                    self.accepted = (total, pos)
+                    self.refok = 1
+                    event = self._confirmed(pos + span, pos, span, 0)
+                    self._correction(event, pos)
+                else:
+                    self.previous = window.candidates()
         elif t > width + WINDOW_LAG:
             closed = True
             event = self._close(t, flock_before, plock_now)
@@ -358,7 +357,7 @@ class TimingLoop:
         winner = window.accepted(f["sync_margin"], flock_before)
         pos = window.dist
         span = t - pos
-        dev = window.best - SYNC_TOTAL - (span >> (7 + self.second))
+        dev = self._dev(window.best, span, self.second)
         event = None
         if winner:
             self.accepted = (window.best, pos)
@@ -373,10 +372,41 @@ class TimingLoop:
             self.second = 1
         else:
             self.refok = 0
+        self._correction(event, pos)
+        return event
+
+    def _correction(self, event, pos):
+        """Reference correction of a fine event, due three words later."""
         if event is not None:
             self.adj = ((event * (pos + CORRECTION_LAG)) * EVENT_SCALE) >> 24
             self.adj_wait = ADJ_WAIT
-        return event
+
+    def _dev(self, total, span, frames_log2):
+        """Pair total against 18T at the sampling rate that span implies."""
+        return total - SYNC_TOTAL - (span >> (7 + frames_log2))
+
+    def _cross_window(self, winner):
+        """(total, distance, span) of the first candidate of this search
+        window that lies one frame after a candidate of the last one with a
+        total that fits the spacing, or None. The candidates of the last
+        window were stored SEARCH_SPAN earlier. An accepted winner is the
+        only candidate of its window."""
+        if self.previous is None:
+            return None
+        window = self.window
+        current = ((window.best, window.dist, window.wide), (window.rtotal, window.rdist, window.rwide))
+        for total, dist, wide in current[: 1 if winner else 2]:
+            if dist > FRAME:
+                # The next sync may already have passed, and the tracking
+                # window would close under the pending correction.
+                continue
+            for before, before_wide in self.previous:
+                span = before + SEARCH_SPAN - dist - FRAME
+                if not (wide and before_wide and abs(span) <= PAIR_TOL):
+                    continue
+                if abs(self._dev(total, span, 0)) <= self.fields["total_tol"]:
+                    return total, dist, span
+        return None
 
     def _frequency_loss(self):
         if self.flock and self.miss >= self.fields["miss_count"]:

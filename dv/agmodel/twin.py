@@ -180,6 +180,14 @@ class RealSync(timing.TimingLoop):
             self.adj_wait = timing.ADJ_WAIT
         return event
 
+    def _correction(self, event, pos):
+        if event is not None:
+            self.adj = event * (pos + timing.CORRECTION_LAG) / FRAME_EIGHTHS
+            self.adj_wait = timing.ADJ_WAIT
+
+    def _dev(self, total, span, frames_log2):
+        return total - SYNC_EIGHTHS - span * SYNC_EIGHTHS / (FRAME_EIGHTHS * (1 << frames_log2))
+
     def _confirmed(self, t, pos, span, plock_now):
         f = self.fields
         event = None

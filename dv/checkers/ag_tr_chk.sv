@@ -31,6 +31,7 @@ module ag_tr_chk #(
     input logic [INT_W-1:0] tr_intg_q,
     input logic tr_sync_miss,
     input logic [31:0] regs_lock_time,
+    input logic [31:0] regs_lock_cfg,
     input logic [3:0] tr_score_s3,
     input logic [7:0] tr_block_word,
     input logic signed [11:0] tr_block_sum,
@@ -58,6 +59,7 @@ module ag_tr_chk #(
     input logic [TOTAL_W-1:0] tr_best,
     input logic [RANK_W-1:0] tr_brank,
     input logic [RANK_W-1:0] tr_runner,
+    input logic [TOTAL_W-1:0] tr_rtotal,
     input logic [DIST_W-1:0] tr_bdist,
     input logic tr_bwide,
     input logic [DIST_W-1:0] tr_rdist,
@@ -412,6 +414,8 @@ module ag_tr_chk #(
   int   runner_at;
   int   sync_gap;
   int   later_at;
+  int   total_tol;
+  int   fine_dead;
   logic two_rule;
   logic cross_bb;
   logic cross_br;
@@ -419,42 +423,83 @@ module ag_tr_chk #(
   logic cross_rr;
   logic cross_rule;
   int   cross_at;
+  int   cross_span;
   logic search_none;
 
-  function automatic logic one_frame(int gap);
-    return gap >= FRAME - PAIR_TOL && gap <= FRAME + PAIR_TOL;
+  function automatic int span_of(int earlier, int at);
+    return earlier + SEARCH_SPAN - at - FRAME;
+  endfunction
+
+  function automatic logic follows(int earlier, logic earlier_wide, int at, logic wide, int total,
+                                   int tol);
+    int gap;
+    int dev;
+    gap = span_of(earlier, at);
+    dev = total - 144 - (gap >>> 7);
+    return wide && earlier_wide && at <= FRAME && gap >= -PAIR_TOL && gap <= PAIR_TOL &&
+        dev >= -tol && dev <= tol;
   endfunction
 
   assign best_at = (int'(tr_bdist) + 32 > 32767) ? 32767 : int'(tr_bdist) + 32;
   assign runner_at = (int'(tr_rdist) + 32 > 32767) ? 32767 : int'(tr_rdist) + 32;
   assign sync_gap = (runner_at > best_at) ? runner_at - best_at : best_at - runner_at;
   assign later_at = (runner_at < best_at) ? runner_at : best_at;
-  assign two_rule = !tr_wdef && tr_bwide && tr_rwide && one_frame(sync_gap);
-  assign cross_bb = tr_bwide && tr_prev_bwide && one_frame(
-      int'(tr_prev_bdist) + SEARCH_SPAN - best_at
+  assign total_tol = int'(regs_lock_cfg[23:20]);
+  assign fine_dead = 4 * int'(regs_lock_cfg[31:28]);
+  assign two_rule = !tr_wdef && tr_bwide && tr_rwide && sync_gap >= FRAME - PAIR_TOL &&
+      sync_gap <= FRAME + PAIR_TOL;
+  assign cross_bb = follows(
+      int'(tr_prev_bdist), tr_prev_bwide, best_at, tr_bwide, int'(tr_best), total_tol
   );
-  assign cross_br = tr_bwide && tr_prev_rwide && one_frame(
-      int'(tr_prev_rdist) + SEARCH_SPAN - best_at
+  assign cross_br = follows(
+      int'(tr_prev_rdist), tr_prev_rwide, best_at, tr_bwide, int'(tr_best), total_tol
   );
-  assign cross_rb = tr_rwide && tr_prev_bwide && one_frame(
-      int'(tr_prev_bdist) + SEARCH_SPAN - runner_at
+  assign cross_rb = follows(
+      int'(tr_prev_bdist), tr_prev_bwide, runner_at, tr_rwide, int'(tr_rtotal), total_tol
   );
-  assign cross_rr = tr_rwide && tr_prev_rwide && one_frame(
-      int'(tr_prev_rdist) + SEARCH_SPAN - runner_at
+  assign cross_rr = follows(
+      int'(tr_prev_rdist), tr_prev_rwide, runner_at, tr_rwide, int'(tr_rtotal), total_tol
   );
-  assign cross_rule = tr_prev && (cross_bb || cross_br || cross_rb || cross_rr);
+  assign cross_rule = tr_prev && (cross_bb || cross_br || (!tr_winner && (cross_rb || cross_rr)));
   assign cross_at = (cross_bb || cross_br) ? best_at : runner_at;
+  assign cross_span = cross_bb ? span_of(
+      int'(tr_prev_bdist), best_at
+  ) : cross_br ? span_of(
+      int'(tr_prev_rdist), best_at
+  ) : cross_rb ? span_of(
+      int'(tr_prev_bdist), runner_at
+  ) : span_of(
+      int'(tr_prev_rdist), runner_at
+  );
   assign search_none = !tr_winner && !two_rule && !cross_rule;
+
+  // A sync one frame after a candidate of the last search window confirms
+  // at once, with a fine event from the spacing outside the dead zone.
+  ap_cross_window_confirms :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && cross_rule |=>
+      tr_refok && tr_freq_lock && tr_time == TIME_W'($past(
+      cross_at
+  ) - FRAME + 32) && tr_brank == 0 && !tr_prev && tr_miss == 0 && tr_event_s4 == ($past(
+      cross_span
+  ) > $past(
+      fine_dead
+  ) || $past(
+      cross_span
+  ) < -$past(
+      fine_dead
+  )));
 
   ap_two_syncs_take_the_later :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && !tr_winner && two_rule |=>
-      tr_refok && tr_time == TIME_W'(later_at - FRAME + 32) && tr_brank == 0 && !tr_prev);
+      sync_word && tr_search_close && !tr_winner && !cross_rule && two_rule |=>
+      tr_refok && !tr_freq_lock && tr_time == TIME_W'($past(
+      later_at
+  ) - FRAME + 32) && tr_brank == 0 && !tr_prev);
 
-  ap_cross_window_takes_the_later :
+  ap_winner_without_cross_window :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && !tr_winner && !two_rule && cross_rule |=>
-      tr_refok && tr_time == TIME_W'(cross_at - FRAME + 32) && tr_brank == 0 && !tr_prev);
+      sync_word && tr_search_close && tr_winner && !cross_rule |=> tr_refok && !tr_freq_lock);
 
   ap_search_without_sync_keeps_its_candidates :
   assert property (@(posedge clk) disable iff (!active)
@@ -479,6 +524,9 @@ module ag_tr_chk #(
 
   ap_candidates_only_while_searching :
   assert property (@(posedge clk) disable iff (!active) tr_prev |-> !tr_refok);
+
+  ap_disable_clears_the_candidates :
+  assert property (@(posedge clk) disable iff (!active) disabled_q |-> !tr_prev);
 
   // The correction of a fine event falls three words later, inside an open window.
   ap_correction_in_open_window :
@@ -533,15 +581,19 @@ module ag_tr_chk #(
   // Two syncs in the search window, the later one taken without a winner
   cp_search_two_syncs :
   cover property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && !tr_winner && two_rule ##1 tr_refok);
+      sync_word && tr_search_close && !tr_winner && !cross_rule && two_rule ##1 tr_refok);
+
+  cp_cross_window_winner :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && tr_winner && cross_rule);
 
   cp_cross_window_best :
   cover property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && !tr_winner && !two_rule && cross_rule && (cross_bb || cross_br));
+      sync_word && tr_search_close && !tr_winner && cross_rule && (cross_bb || cross_br));
 
   cp_cross_window_runner :
   cover property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && !tr_winner && !two_rule && cross_rule && !cross_bb && !cross_br);
+      sync_word && tr_search_close && cross_rule && !cross_bb && !cross_br);
 
   cp_search_candidates_kept :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_prev));

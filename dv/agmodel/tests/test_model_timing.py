@@ -354,12 +354,13 @@ def test_defect_restarts_the_search_window():
 
 # CROSS-WINDOW RULE
 def _close_search(loop, entries, defect=0):
-    """Fills the search window with (pair, wide) entries and closes it."""
+    """Fills the search window with (pair, wide) entries and closes it.
+    Returns the fine event error of the close, or None."""
     loop.window.reset()
     for pair, wide in entries:
         loop.window.enter(pair, wide, 0)
     loop.swords = 512
-    loop._sync_timing(None, defect, 0, 0)
+    return loop._sync_timing(None, defect, 0, 0)
 
 
 def _lost_window(loop, sync_dist=1964, rival_dist=11603):
@@ -370,13 +371,16 @@ def _lost_window(loop, sync_dist=1964, rival_dist=11603):
     assert loop.previous == ((sync_dist + 32, 1), (rival_dist + 32, 1))
 
 
-def test_cross_window_takes_the_sync_one_frame_after_the_last_window():
+def test_cross_window_confirms_the_sync_one_frame_after_the_last_window():
     loop = TimingLoop()
     _lost_window(loop)
-    # Second window: a merged pair of 144 and the sync of 142 by rank
-    _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)])
-    assert loop.refok == 1 and loop.accepted == (142, 3518)
-    assert (loop.tsync, loop.second, loop.swords, loop.previous) == (3518 - 15456, 0, 0, None)
+    # Second window: a merged pair of 144 and the sync of 142 by rank. The
+    # spacing of 14862 is 594 short of a frame, and dev = 142 - 144 + 5.
+    event = _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)])
+    assert (loop.refok, loop.flock, loop.second, loop.swords, loop.previous) == (1, 1, 0, 0, None)
+    assert loop.accepted == (142, 3518) and loop.tsync == 3518 - 15456
+    assert event == -594
+    assert (loop.adj, loop.adj_wait) == (((-594 * (3518 + 604)) * 1085) >> 24, 3)
 
 
 @pytest.mark.parametrize("gap, taken", [(15456 - 1024, 1), (15456 + 1024, 1), (15456 - 1025, 0),
@@ -386,9 +390,25 @@ def test_cross_window_gap_limits(gap, taken):
     _lost_window(loop, sync_dist=1964, rival_dist=6000)
     dist = 1996 + 512 * 32 - gap
     _close_search(loop, [(_runs(72, 72, dist - 32), 1), (_runs(71, 72, 15000), 1)])
-    assert loop.refok == taken
+    assert (loop.refok, loop.flock) == (taken, taken)
     if taken:
         assert loop.tsync == dist - 15456
+
+
+def test_cross_window_needs_a_total_that_fits_the_spacing():
+    # An 8T-8T pair at +4% one frame after the stored sync: dev = 124 - 144 + 5
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(66, 58, 3486), 1), (_runs(66, 60, 9000), 1)])
+    assert loop.refok == 0 and loop.previous == ((9032, 1), (3518, 1))
+    # dev at the limits of TOTAL_TOL = 8, with a runner-up within the margin
+    for total, taken in ((131, 1), (130, 0), (147, 1), (148, 0)):
+        rival = total - 3
+        loop = TimingLoop()
+        _lost_window(loop)
+        _close_search(loop, [(_runs(total // 2, total - total // 2, 3486), 1),
+                             (_runs(rival // 2, rival - rival // 2, 9000), 1)])
+        assert loop.refok == taken, total
 
 
 def test_cross_window_order_of_the_candidates():
@@ -405,6 +425,19 @@ def test_cross_window_order_of_the_candidates():
     _lost_window(loop, sync_dist=1964, rival_dist=11000)
     _close_search(loop, [(_runs(70, 70, 6000), 1), (_runs(69, 68, runner), 1)])
     assert loop.refok == 1 and loop.tsync == runner + 32 - 15456
+
+
+def test_cross_window_skips_a_candidate_more_than_a_frame_back():
+    # A sync at the start of the window, 15488 back: the next one may have
+    # passed. The stored candidate lies one frame before it.
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=14496, rival_dist=6000)
+    _close_search(loop, [(_runs(72, 72, 15456), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=14496, rival_dist=6000)
+    _close_search(loop, [(_runs(72, 72, 15424), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 1 and loop.tsync == 0
 
 
 def test_cross_window_needs_wide_pairs_on_both_sides():
@@ -438,30 +471,46 @@ def test_cross_window_needs_two_windows_in_a_row():
     loop = TimingLoop()
     _close_search(loop, [(_runs(69, 66, 1964), 1), (_runs(66, 67, 11603), 1)], defect=1)
     assert loop.refok == 0 and loop.previous is None
+    # A disable or reset clears them
+    loop = TimingLoop()
+    _lost_window(loop)
+    loop.reset()
+    assert loop.previous is None
 
 
 def test_lost_window_with_the_pair_beside_the_sync():
     # The window ends between the two 9T runs and holds the 8T-9T pair,
     # which ties with an 8T-8T pair by rank. The sync of the next window
-    # lies one frame less 9T after it and becomes the reference.
+    # lies one frame less 9T after it and confirms.
     loop = TimingLoop()
     _close_search(loop, [(_runs(64, 72, 2000), 1), (_runs(66, 66, 9000), 1)])
     assert loop.refok == 0 and loop.previous == ((2032, 1), (9032, 1))
     dist = 2032 + 16384 - (15456 - 72)
-    _close_search(loop, [(_runs(72, 72, dist - 32), 1), (_runs(70, 71, 12000), 1)])
-    assert loop.refok == 1 and loop.tsync == dist - 15456
+    event = _close_search(loop, [(_runs(72, 72, dist - 32), 1), (_runs(70, 71, 12000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist - 15456, -72)
 
 
-def test_accepted_winner_and_two_syncs_come_before_the_cross_window_rule():
+def test_order_of_winner_cross_window_and_two_syncs():
     dist = 1996 + 16384 - 15456 - 32
     loop = TimingLoop()
     _lost_window(loop)
     _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(76, 76, 9000), 1)])
-    assert loop.refok == 1 and loop.tsync == 9032 - 15456  # the winner by rank
+    assert (loop.refok, loop.flock, loop.tsync) == (1, 0, 9032 - 15456)  # the winner by rank
+    # A winner one frame after a stored candidate confirms
     loop = TimingLoop()
     _lost_window(loop)
-    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist - 15456), 1)])
-    assert loop.refok == 1 and loop.tsync == dist - 15456 + 32 - 15456  # the later of two syncs
+    event = _close_search(loop, [(_runs(76, 75, dist), 1), (_runs(70, 70, 9000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist + 32 - 15456, None)
+    # The sync one frame after the stored one, and a wide data pair one frame
+    # before it that would pass as a second sync
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist + 15000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync) == (1, 1, dist + 32 - 15456)
+    # Without stored candidates the same window holds two syncs
+    loop = TimingLoop()
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist + 15000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync) == (1, 0, dist + 32 - 15456)
 
 
 def test_tracking_window_takes_pairs_within_its_width_only():

@@ -35,10 +35,12 @@ pclk domain                  clk domain
   flag freezes every loop and travels with the data to `tuser`.
 - Timing recovery from the 9T-9T sync and a zero-crossing phase detector
   over the four sample pairs of each word, with a PI loop, gear shift and
-  anti-windup. The sync is the largest pair of runs in a window of one
-  frame plus the capture range, accepted only when it leads the runner-up
-  by a programmable margin, so an 8T-8T data pair cannot pass for it at
-  any offset. The sync spacing gives the frequency error. The lock detector
+  anti-windup. The sync is the best pair of runs in a window of one frame
+  plus the capture range, ranked by its total less half the imbalance of
+  its runs and accepted when it leads the runner-up by a programmable
+  margin. A search window without a clear winner takes the sync that lies
+  one frame after a candidate of the window before it. The sync spacing
+  gives the frequency error. The lock detector
   takes phase lock from a score of the crossings over blocks of words and
   drops it on a slip, seen on the syncs, or on a sustained phase error. In
   variant A the loop steers the NCO step and phase correction.
@@ -160,5 +162,4 @@ the build, and the test runner reads this list.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants) and `ag_apb_bridge` pass every check. `ag_vit` and `ag_lvl` reached global routing with no setup or hold violation (worst +678 ps and +251 ps over both corners), but their detailed routing did not finish on the loaded machine. `ag_tr`, `ag_regs`, `ag_interp` and the sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_line`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out.
 - `make gate` The reset from X in Icarus passes in both variants, but the top-level test on the netlist has not passed. In Verilator the flop model `DFFASRHQNx1` of the cell library moved data through two flops on one edge, and the first APB write of both variants returned `pslverr`. A flop model of our own (`dv/gate/ag_gate_dff.v`) is read ahead of the library, and the rebuild with it has not been run to the end. The gate netlists of the last attempt were synthesized before the final changes of `ag_tr`, `ag_eq` and `ag_lvl`.
-- The `ag_tr_chk` assertions do not yet cover the two-sync rule of the sync detector (design review R28). It has a cover point only.
 - Release 1.0 is not declared, because the layout and gate-level sign-off above are not complete.
