@@ -167,6 +167,7 @@ module ag_tr_sync (
   wire                     tr_track_close;
   wire                     tr_lead_ok;
   wire                     tr_winner;
+  wire                     tr_track_winner;
   wire        [DIST_W-1:0] tr_rdist_aged;
   wire        [DIST_W-1:0] tr_pair_gap;
   wire                     tr_two_syncs;
@@ -179,6 +180,9 @@ module ag_tr_sync (
   assign tr_track_close = tr_refok_q && (tr_time_q > tr_width + WINDOW_LAG);
   assign tr_lead_ok = (tr_brank_q - tr_runner_q) >= {{(RANK_W - COUNT_W - 1) {1'b0}}, tr_cfg_sync_margin, 1'b0};
   assign tr_winner = !tr_wdef_q && tr_lead_ok && (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
+
+  // Before frequency lock dev alone screens the winner of a tracking window.
+  assign tr_track_winner = !tr_wdef_q && (tr_freq_lock ? (tr_lead_ok && tr_bnarrow_q) : tr_bwide_q);
 
   // TWO SYNCS IN A SEARCH WINDOW
   // The margin fails when the window holds two syncs, so a wide runner-up
@@ -297,7 +301,7 @@ module ag_tr_sync (
   assign tr_dev = $signed({2'b00, tr_best_q}) - SYNC_TOTAL - tr_span_rate;
   assign tr_span_mag = tr_span[TIME_W-1] ? -tr_span : tr_span;
   assign tr_dev_mag = tr_dev[DEV_W-1] ? -tr_dev : tr_dev;
-  assign tr_confirm = tr_track_close && tr_winner &&
+  assign tr_confirm = tr_track_close && tr_track_winner &&
       (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
   assign tr_track_miss = tr_track_close && !tr_confirm;
   assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs || tr_cross);

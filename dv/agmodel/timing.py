@@ -354,7 +354,7 @@ class TimingLoop:
         error or None."""
         f = self.fields
         window = self.window
-        winner = window.accepted(f["sync_margin"], flock_before)
+        winner = window.accepted(self._track_margin(flock_before), flock_before)
         pos = window.dist
         span = t - pos
         dev = self._dev(window.best, span, self.second)
@@ -374,6 +374,11 @@ class TimingLoop:
             self.refok = 0
         self._correction(event, pos)
         return event
+
+    def _track_margin(self, flock_before):
+        """Before frequency lock dev alone screens the winner of a tracking
+        window, because the margin loses syncs there that dev would pass."""
+        return self.fields["sync_margin"] if flock_before else 0
 
     def _correction(self, event, pos):
         """Reference correction of a fine event, due three words later."""

@@ -156,7 +156,7 @@ class RealSync(timing.TimingLoop):
     def _close(self, t, flock_before, plock_now):
         f = self.fields
         window = self.window
-        winner = window.accepted(f["sync_margin"], flock_before)
+        winner = window.accepted(self._track_margin(flock_before), flock_before)
         pos = window.dist
         span = t - pos
         frames = 1 << self.second

@@ -389,8 +389,12 @@ module ag_tr_chk #(
   ap_no_accept_in_defect :
   assert property (@(posedge clk) disable iff (!active) tr_winner |-> !tr_wdef);
 
+  // Before frequency lock a tracking window confirms without the margin.
   ap_confirm_needs_winner :
-  assert property (@(posedge clk) disable iff (!active) tr_confirm |-> tr_winner && tr_track_close);
+  assert property (@(posedge clk) disable iff (!active)
+      tr_confirm |-> tr_track_close && !tr_wdef && (tr_freq_lock ? (tr_brank - tr_runner) >= RANK_W'(
+      2 * margin
+  ) && tr_bnarrow : tr_bwide));
 
   ap_defect_restarts_search :
   assert property (@(posedge clk) disable iff (!active)

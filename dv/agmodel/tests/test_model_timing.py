@@ -566,6 +566,19 @@ def test_fine_event_and_reference_correction():
     assert negative.adj == -12
 
 
+def test_tracking_window_needs_the_margin_only_in_frequency_lock():
+    # Before frequency lock a lead of 7 eighths confirms when dev passes
+    loop = _referenced()
+    _advance(loop, 482)
+    assert _sync(loop, (144, 100, 137)) is None
+    assert (loop.flock, loop.second, loop.tsync) == (1, 0, 100 - 15456)
+    # In frequency lock the same window gives no sync
+    loop.window.reset()
+    _advance(loop, 482)
+    assert _sync(loop, (144, 100, 137)) is None
+    assert (loop.flock, loop.miss, loop.flywheel) == (1, 1, 1)
+
+
 def test_dev_failure_is_no_winner_and_the_second_window_follows():
     loop = _referenced()
     _advance(loop, 482)
