@@ -370,11 +370,15 @@ of them pass.
        second window in which nothing follows, or a first tracking window
        that loses its sync to the margin, costs one or two frames.
      - low
-     - Stated in the separation budget of the timing notes, without a
-       measured rate. A lost first window now costs no frame when the
-       second window holds its sync, with or without a clear winner.
-     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
-       ``test-lock_random_start``, ``test-model-targets``
+     - Before frequency lock a tracking window no longer needs the
+       margin, and ``dev`` alone screens its winner. A lost first search
+       window costs no frame when the second holds its sync, with or
+       without a clear winner. The second search window in which nothing
+       follows is stated in the separation budget of the timing notes,
+       without a measured rate.
+     - ``test_tracking_window_needs_the_margin_only_in_frequency_lock``,
+       ``ap_confirm_needs_winner``, ``test-lock_random_start``,
+       ``test-model-targets``
    * - R37
      - A defect word at the closing word of a search window: the plan did
        not say whether the candidates are stored or cleared, or whether a

@@ -533,7 +533,9 @@ module ag_tr_sync (
   assign tr_base_last = !tr_fresh && tr_blast_q;
   assign tr_base_wdef = !tr_fresh && tr_wdef_q;
   assign tr_beside = tr_pair_neighbour_s3 && tr_base_last;
-  assign tr_greater = tr_pair_rank_s3 > tr_base_rank;
+  // A tie between neighbours goes to the later pair, since the run before a sync is mostly 8T.
+  assign tr_greater = (tr_pair_rank_s3 > tr_base_rank) ||
+      (tr_beside && (tr_pair_rank_s3 == tr_base_rank));
 
   reg [TOTAL_W-1:0] tr_best_next;
   reg [ RANK_W-1:0] tr_brank_next;

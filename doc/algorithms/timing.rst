@@ -267,7 +267,8 @@ An eligible pair with rank *v* that enters the window is a neighbour of
 ``best`` when the pair is a neighbour (``chain = 1`` before step 3b) and
 ``blast = 1``. Then:
 
-- If ``v > brank``: ``runner = brank``, ``rdist = bdist`` and ``rwide =
+- If ``v > brank``, or ``v = brank`` and the pair is a neighbour of
+  ``best``: ``runner = brank``, ``rdist = bdist`` and ``rwide =
   bwide`` unless the pair is a neighbour of ``best``, and ``brank = v``,
   ``best``, ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast =
   1``.
@@ -278,7 +279,10 @@ An eligible pair with rank *v* that enters the window is a neighbour of
 Every pair formed that does not become ``best`` clears ``blast``, whether
 it enters the window or not. A pair that shares a run with the winner is
 thus never its runner-up, so the 8T-9T pair next to a sync does not
-defeat it. A tie gives ``runner = best`` and no accepted winner.
+defeat it. A tie between neighbours goes to the later pair, because the
+last data run of a frame is 8T in about 60% of frames, while the run after
+the sync is an ordinary data run. Any other tie gives ``runner = brank``
+and no accepted winner.
 
 ``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
 at every word, ahead of the decision. A window *resets* by setting
@@ -292,12 +296,17 @@ The winner of a window is *accepted* when
    wdef = 0  and  brank - runner >= 2*SYNC_MARGIN  and
    (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
 
-with ``flock`` before the word. A window without an accepted winner gives
-no sync, except for a search window that holds two syncs or that finds
-its sync one frame after a candidate of the search window before it
-(below), which comes first. This covers a blank, a defect, a window that missed its sync and
-a window of heavy noise. The total of the winner, not its rank, is checked
-against the spacing (``dev`` in the sync timing).
+with ``flock`` before the word. A tracking window while ``flock = 0`` drops
+the margin from this test, so its winner needs ``wdef = 0`` and ``bwide =
+1`` only, and ``dev`` (step 2 of the sync timing) alone screens it. There
+the pairs near the expected point are the sync and a few data pairs, an
+8T-8T pair fails ``dev`` by about 15 eighths, and the margin would only
+cost syncs that ``dev`` passes. A window without an accepted winner gives
+no sync, except for a search window that holds two syncs or that finds its
+sync one frame after a candidate of the search window before it (below),
+which comes first. This covers a blank, a defect, a window that missed its
+sync and a window of heavy noise. The total of the winner, not its rank, is
+checked against the spacing (``dev`` in the sync timing).
 
 A search window whose start lies within 2,048 samples less one frame of a
 sync (up to 10% of windows at +4%) contains two syncs, and their pairs
@@ -1066,14 +1075,13 @@ costs no frame when the next search window finds the sync one frame
 later, whether that window has a clear winner or not, because the two
 syncs then give the fine event at its close.
 
-Two cases remain, and we did not measure their rates. A second search
-window in which no candidate follows (its sync outranked by two pairs,
-lost to a merged run, or more than a frame back) leaves the reference to
-the window after it. A first tracking window covers 2,048 of the 16,384
-eighths of a search window, so it loses its sync to the margin in roughly
-an eighth as many cases as a search window does. Either costs one or two
-frames, and a run with both can lock after 8,000 bits. We did not measure the pairs of variant A
-in this way. Its lock cases are in the results below.
+A tracking window before frequency lock needs no margin, so the margin
+costs it no sync. What remains is a second search window in which no
+candidate follows (its sync outranked by two pairs, lost to a merged run,
+or more than a frame back), which leaves the reference to the window after
+it, and a tracking window whose sync fails ``dev``. Each costs one or two
+frames. We did not measure their rates, nor the pairs of variant A in this
+way. The lock cases of variant A are in the results below.
 
 Closed-loop results
 -------------------

@@ -138,7 +138,9 @@ class WindowMax:
         total, distance, _, _, neighbour = pair
         rank = pair_rank(pair)
         beside = neighbour and self.last
-        if rank > self.rank:
+        # A tie between neighbours goes to the later pair, because the run
+        # before a sync is 8T in most frames.
+        if rank > self.rank or (beside and rank == self.rank):
             if not beside:
                 self._second(self.rank, self.best, self.dist, self.wide)
             self.best = total
