@@ -1117,60 +1117,58 @@ tests, which runs outside CI.
      - +4%
      - 20 of 20
      - 5,123
-     - 7,268
+     - 7,267
    * - 1.6 Gbit/s
      - -4%
-     - 19 of 20
-     - 4,953
-     - 8,402
+     - 20 of 20
+     - 4,698
+     - 6,982
    * - 1.2 Gbit/s
      - +4%
      - 20 of 20
      - 5,124
-     - 6,548
+     - 5,637
    * - 1.2 Gbit/s
      - -4%
      - 20 of 20
      - 4,444
-     - 6,887
+     - 4,957
    * - 0.8 Gbit/s
      - +4%
      - 19 of 20
-     - 5,125
-     - 10,242
+     - 5,124
+     - 10,243
    * - 0.8 Gbit/s
      - -4%
      - 20 of 20
      - 4,699
      - 6,930
 
-Frequency lock came at a median of 4,097 bits. The two late runs have
-these causes:
+The table is for the ranked pairs with the cross-window rule, no margin in
+the tracking windows before frequency lock and ties between neighbours to
+the later pair. Against the window maximum of the pair totals, eight runs
+locked earlier, seed 407 at 1.2 Gbit/s -4% locked 134 bits later (4,576
+bits), and the others moved by less than 10 bits:
 
-- 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs
-  8T, 9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
-  sync and keeps the maximum. The first spacing is 9T short, and the
-  corrections take two more frames.
-- 0.8 Gbit/s +4%, seed 516: the fine event is correct and phase lock is set
-  near bit 4,600, but two blocks below zero clear it under the middle gear
-  and the loop relocks at 10,242 bits. The sync detector plays no part.
+- 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs 8T,
+  9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
+  sync. The tie now goes to the sync, and the run locks at 4,442 bits
+  instead of 8,402.
+- 1.6 Gbit/s +4%, seed 302 (7,268 to 4,613 bits), 1.2 Gbit/s +4%, seed
+  408 (6,548 to 4,920), and 0.8 Gbit/s, seeds 500 and 505 at +4% and 504,
+  505 and 506 at -4% (6,376 to 7,267 bits before, 4,440 to 5,637 now).
+  Their first search window or their first tracking window had lost the
+  sync to SYNC_MARGIN against pairs of uneven runs.
 
-The table is for the ranked pairs and the cross-window rule. Against the
-window maximum of the pair totals, four runs moved by a frame and the rest
-did not change. Seeds 504, 505 and 506 at 0.8 Gbit/s and -4% had lost
-their first search window to the margin against pairs of uneven runs, and
-now take it, so they lock at 4,440 to 4,953 bits instead of 6,376 to
-6,889. Seed 407 at 1.2 Gbit/s and -4% now loses its first window, because
-its sync reads 68 and 75 eighths (imbalance 7) against an 8T-8T pair of
-66 and 69, a lead of 6 eighths of rank where the totals led by 8. It locks
-at 6,887 bits instead of 4,442. With the window maximum of the totals,
-SYNC_MARGIN at 4 and 6 left the same two runs late, and at 2 four (a data
-pair taken for the sync). In variant A the target cases of the
-model tests (channel seeds 4600 to 4604, 4700 to 4704 and 4800 to 4804 at
-both offsets, and 4705 at -4%, 31 runs of 32,000 bits) all locked within
-8,000 bits. The full variant A study and the model studies of extreme
-asymmetry and of a blank after lock were not run again with the window
-detector. The testbench tests ``asym`` and ``blank`` pass with it.
+The one late run left, 0.8 Gbit/s +4% seed 516, has a correct fine event
+and phase lock near bit 4,600, but two blocks below zero clear it under
+the middle gear and the loop relocks at 10,243 bits. The sync detector
+plays no part. With the window maximum of the totals, SYNC_MARGIN at 4 and
+6 left two runs late, and at 2 four (a data pair taken for the sync). The
+variant A lock cases are those of the model target tests (section
+"Timing error" lists them). The model studies of extreme asymmetry and of
+a blank after lock were not run again with this detector. The testbench
+tests are listed in the README.
 
 Timing error
 ~~~~~~~~~~~~
