@@ -131,6 +131,7 @@ module ag_tr_sync (
   reg                       tr_bwide_q;
   reg                       tr_bnarrow_q;
   reg                       tr_blast_q;  // the best pair is the last pair formed
+  reg                       tr_btie_q;  // the best pair ties with its neighbour
   reg        [  RANK_W-1:0] tr_runner_q;  // rank of the runner-up
   reg        [ TOTAL_W-1:0] tr_rtotal_q;
   reg        [  DIST_W-1:0] tr_rdist_q;
@@ -179,10 +180,11 @@ module ag_tr_sync (
   assign tr_search_close = !tr_refok_q && (tr_swords_q == SEARCH_WORDS);
   assign tr_track_close = tr_refok_q && (tr_time_q > tr_width + WINDOW_LAG);
   assign tr_lead_ok = (tr_brank_q - tr_runner_q) >= {{(RANK_W - COUNT_W - 1) {1'b0}}, tr_cfg_sync_margin, 1'b0};
-  assign tr_winner = !tr_wdef_q && tr_lead_ok && (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
+  assign tr_winner = !tr_wdef_q && !tr_btie_q && tr_lead_ok &&
+      (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
 
   // Before frequency lock dev alone screens the winner of a tracking window.
-  assign tr_track_winner = !tr_wdef_q && (tr_freq_lock ? (tr_lead_ok && tr_bnarrow_q) : tr_bwide_q);
+  assign tr_track_winner = !tr_wdef_q && !tr_btie_q && (tr_freq_lock ? (tr_lead_ok && tr_bnarrow_q) : tr_bwide_q);
 
   // TWO SYNCS IN A SEARCH WINDOW
   // The margin fails when the window holds two syncs, so a wide runner-up
@@ -510,8 +512,10 @@ module ag_tr_sync (
   wire                      tr_base_wide;
   wire                      tr_base_narrow;
   wire                      tr_base_last;
+  wire                      tr_base_tie;
   wire                      tr_base_wdef;
   wire                      tr_beside;
+  wire                      tr_tie;
   wire                      tr_greater;
 
   assign tr_closed = tr_search_close || tr_track_close;
@@ -531,11 +535,13 @@ module ag_tr_sync (
   assign tr_base_wide = !tr_fresh && tr_bwide_q;
   assign tr_base_narrow = !tr_fresh && tr_bnarrow_q;
   assign tr_base_last = !tr_fresh && tr_blast_q;
+  assign tr_base_tie = !tr_fresh && tr_btie_q;
   assign tr_base_wdef = !tr_fresh && tr_wdef_q;
   assign tr_beside = tr_pair_neighbour_s3 && tr_base_last;
-  // A tie between neighbours goes to the later pair, since the run before a sync is mostly 8T.
-  assign tr_greater = (tr_pair_rank_s3 > tr_base_rank) ||
-      (tr_beside && (tr_pair_rank_s3 == tr_base_rank));
+  // A tie between neighbours keeps the later pair, since the run before a
+  // sync is mostly 8T, and leaves the window without a clear winner.
+  assign tr_tie = tr_beside && (tr_pair_rank_s3 == tr_base_rank);
+  assign tr_greater = (tr_pair_rank_s3 > tr_base_rank) || tr_tie;
 
   reg [TOTAL_W-1:0] tr_best_next;
   reg [ RANK_W-1:0] tr_brank_next;
@@ -547,6 +553,7 @@ module ag_tr_sync (
   reg               tr_bwide_next;
   reg               tr_bnarrow_next;
   reg               tr_blast_next;
+  reg               tr_btie_next;
   reg               tr_wdef_next;
 
   always @(*) begin
@@ -560,6 +567,7 @@ module ag_tr_sync (
     tr_bwide_next   = tr_base_wide;
     tr_bnarrow_next = tr_base_narrow;
     tr_blast_next   = tr_base_last && !tr_pair_s3;
+    tr_btie_next    = tr_base_tie;
     tr_wdef_next    = tr_base_wdef;
 
     if (tr_enter) begin
@@ -570,6 +578,7 @@ module ag_tr_sync (
         tr_bwide_next   = tr_pair_wide_s3;
         tr_bnarrow_next = tr_pair_narrow_s3;
         tr_blast_next   = 1'b1;
+        tr_btie_next    = tr_tie;
         if (!tr_beside) begin
           tr_runner_next = tr_base_rank;
           tr_rtotal_next = tr_base_best;
@@ -627,6 +636,7 @@ module ag_tr_sync (
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
+      tr_btie_q       <= 1'b0;
       tr_runner_q     <= {RANK_W{1'b0}};
       tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
@@ -662,6 +672,7 @@ module ag_tr_sync (
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
+      tr_btie_q       <= 1'b0;
       tr_runner_q     <= {RANK_W{1'b0}};
       tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
@@ -701,6 +712,7 @@ module ag_tr_sync (
         tr_bwide_q   <= 1'b0;
         tr_bnarrow_q <= 1'b0;
         tr_blast_q   <= 1'b0;
+        tr_btie_q    <= 1'b0;
         tr_runner_q  <= {RANK_W{1'b0}};
         tr_rtotal_q  <= {TOTAL_W{1'b0}};
         tr_rdist_q   <= {DIST_W{1'b0}};
@@ -713,6 +725,7 @@ module ag_tr_sync (
         tr_bwide_q   <= tr_bwide_next;
         tr_bnarrow_q <= tr_bnarrow_next;
         tr_blast_q   <= tr_blast_next;
+        tr_btie_q    <= tr_btie_next;
         tr_runner_q  <= tr_runner_next;
         tr_rtotal_q  <= tr_rtotal_next;
         tr_rdist_q   <= tr_rdist_next;

@@ -118,6 +118,7 @@ class WindowMax:
         self.wide = 0
         self.narrow = 0
         self.last = 0
+        self.tie = 0
         self.runner = 0
         self.rtotal = 0
         self.rdist = 0
@@ -138,9 +139,12 @@ class WindowMax:
         total, distance, _, _, neighbour = pair
         rank = pair_rank(pair)
         beside = neighbour and self.last
-        # A tie between neighbours goes to the later pair, because the run
-        # before a sync is 8T in most frames.
-        if rank > self.rank or (beside and rank == self.rank):
+        # A tie between neighbours cannot tell the sync from the 8T-9T pair
+        # beside it, so the window has no clear winner. The later pair is
+        # kept as the candidate, because the run before a sync is mostly 8T.
+        tie = beside and rank == self.rank
+        if rank > self.rank or tie:
+            self.tie = int(tie)
             if not beside:
                 self._second(self.rank, self.best, self.dist, self.wide)
             self.best = total
@@ -156,7 +160,7 @@ class WindowMax:
 
     def accepted(self, margin, flock):
         runs = self.narrow if flock else self.wide
-        return bool(not self.defect and self.rank - self.runner >= 2 * margin and runs)
+        return bool(not self.defect and not self.tie and self.rank - self.runner >= 2 * margin and runs)
 
     def two_syncs(self):
         """Both pairs wide and one frame apart, as when a search window

@@ -70,6 +70,7 @@ module ag_tr_chk #(
     input logic [DIST_W-1:0] tr_prev_rdist,
     input logic tr_prev_rwide,
     input logic tr_bnarrow,
+    input logic tr_btie,
     input logic tr_wdef,
     input logic tr_search_close,
     input logic tr_track_close,
@@ -388,6 +389,9 @@ module ag_tr_chk #(
 
   ap_no_accept_in_defect :
   assert property (@(posedge clk) disable iff (!active) tr_winner |-> !tr_wdef);
+
+  ap_no_accept_on_a_tie :
+  assert property (@(posedge clk) disable iff (!active) tr_winner || tr_confirm |-> !tr_btie);
 
   // Before frequency lock a tracking window confirms without the margin.
   ap_confirm_needs_winner :

@@ -188,14 +188,18 @@ def test_balanced_sync_outranks_a_longer_pair_with_a_merged_run():
     neighbour.enter(_runs(72, 72, dist=300, neighbour=1), 1, 1)
     neighbour.enter(_runs(72, 64, dist=230, neighbour=1), 1, 0)  # 9T-8T reads 136
     assert (neighbour.best, neighbour.dist, neighbour.runner) == (144, 300, 0)
-    # A tie between neighbours goes to the later pair: runs of 8T, 9T, 9T
-    # read 70, 76, 70
+    # A tie between neighbours (runs of 8T, 9T, 9T read 70, 76, 70) keeps
+    # the later pair and gives no winner, even without a margin
     tie = WindowMax()
     tie.enter(_runs(70, 76, dist=400, neighbour=1), 1, 0)
     tie.enter(_runs(76, 70, dist=330, neighbour=1), 1, 1)
-    assert (tie.dist, tie.narrow, tie.runner) == (330, 1, 0)
-    tie.enter(_runs(70, 76, dist=260, neighbour=1), 1, 0)
-    assert (tie.dist, tie.runner) == (260, 0)
+    assert (tie.dist, tie.narrow, tie.runner, tie.tie) == (330, 1, 0, 1)
+    assert not tie.accepted(0, 0) and not tie.accepted(0, 1)
+    tie.enter(_runs(70, 60, dist=260, neighbour=1), 1, 0)
+    assert (tie.dist, tie.tie) == (330, 1)
+    tie.enter(_runs(72, 72, dist=100), 1, 1)  # a new maximum clears it
+    assert (tie.dist, tie.tie, tie.runner) == (100, 0, 286)
+    assert tie.accepted(0, 0)
 
 
 def test_acceptance_needs_the_margin_the_runs_and_no_defect():
