@@ -248,11 +248,12 @@ of them pass.
        of their runs, which widens the separation of the sync from the
        8T-9T pair before frequency lock from 2.0 to 2.2 SDs at +4% and
        from 2.4 to 2.6 at -4% (timing notes, Separation budget). A rank
-       tie between neighbours goes to the later pair, since the run before
-       the sync is 8T in about 60% of frames. Seed 306 at -4% (runs of 69,
-       76 and 69 eighths) was such a tie and now locks at 4,442 bits in
-       the model instead of 8,402. The pair after the sync (9T-8T) still
-       wins its ties, and an 8T-9T pair that outranks the sync still wins.
+       tie between neighbours leaves the window without a winner, which
+       costs a frame instead of a reference shifted by 9T. Seed 306 at -4%
+       (runs of 69, 76 and 69 eighths) was such a tie. Giving every tie to
+       the later pair instead made seed 408 at +4% late, where an 8T run
+       after the sync read as long as the second 9T. An 8T-9T pair that
+       outranks the sync still wins.
        A weight of 1 on the imbalance let the 8T-9T pair win more often.
        After frequency lock the narrow run window keeps the 8T-9T pair out.
      - model test of the rank (``test_balanced_sync_outranks_a_longer_pair_with_a_merged_run``),

@@ -245,6 +245,10 @@ Window maximum
      - 0, 1
      - 0
      - it is the last pair formed
+   * - ``btie``
+     - 0, 1
+     - 0
+     - it ties in rank with the neighbour before it
    * - ``runner``
      - 0 to 352
      - 0
@@ -268,7 +272,8 @@ An eligible pair with rank *v* that enters the window is a neighbour of
 ``blast = 1``. Then:
 
 - If ``v > brank``, or ``v = brank`` and the pair is a neighbour of
-  ``best``: ``runner = brank``, ``rdist = bdist`` and ``rwide =
+  ``best``: ``btie = 1`` in the second case and 0 otherwise, ``runner =
+  brank``, ``rdist = bdist`` and ``rwide =
   bwide`` unless the pair is a neighbour of ``best``, and ``brank = v``,
   ``best``, ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast =
   1``.
@@ -279,26 +284,28 @@ An eligible pair with rank *v* that enters the window is a neighbour of
 Every pair formed that does not become ``best`` clears ``blast``, whether
 it enters the window or not. A pair that shares a run with the winner is
 thus never its runner-up, so the 8T-9T pair next to a sync does not
-defeat it. A tie between neighbours goes to the later pair, because the
+defeat it. A tie between neighbours cannot tell the sync from the 8T-9T
+pair beside it, so ``btie = 1`` leaves the window without a winner. The
+later pair is kept as its candidate for the cross-window rule, because the
 last data run of a frame is 8T in about 60% of frames, while the run after
 the sync is an ordinary data run. Any other tie gives ``runner = brank``
 and no accepted winner.
 
 ``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
 at every word, ahead of the decision. A window *resets* by setting
-``best``, ``brank``, ``bdist``, ``runner``, ``rdist``, ``rwide``, ``bwide``,
-``bnarrow``, ``blast`` and ``wdef`` to 0.
+``best``, ``brank``, ``btie``, ``bdist``, ``runner``, ``rtotal``,
+``rdist``, ``rwide``, ``bwide``, ``bnarrow``, ``blast`` and ``wdef`` to 0.
 
 The winner of a window is *accepted* when
 
 .. code-block:: text
 
-   wdef = 0  and  brank - runner >= 2*SYNC_MARGIN  and
+   wdef = 0  and  btie = 0  and  brank - runner >= 2*SYNC_MARGIN  and
    (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
 
 with ``flock`` before the word. A tracking window while ``flock = 0`` drops
-the margin from this test, so its winner needs ``wdef = 0`` and ``bwide =
-1`` only, and ``dev`` (step 2 of the sync timing) alone screens it. There
+the margin from this test, so its winner needs ``wdef = 0``, ``btie = 0``
+and ``bwide = 1`` only, and ``dev`` (step 2 of the sync timing) alone screens it. There
 the pairs near the expected point are the sync and a few data pairs, an
 8T-8T pair fails ``dev`` by about 15 eighths, and the margin would only
 cost syncs that ``dev`` passes. A window without an accepted winner gives
