@@ -271,7 +271,8 @@ of them pass.
        whose two wide pairs lie one frame apart (within 1,024 eighths)
        takes the later one as the reference. The three cases above reach phase
        lock at word 1,152, 6,619 bits and 7,004 bits in the model.
-     - model tests of the two-sync window, ``cp_search_two_syncs``,
+     - model tests of the two-sync window, ``ap_two_syncs_take_the_later``,
+       ``cp_search_two_syncs``,
        ``test_target_lock_from_4_percent_at_20_db``,
        ``test-lock_random_start``, ``test-va_lock_random_start``
    * - R29

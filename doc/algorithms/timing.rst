@@ -1128,7 +1128,7 @@ tests, which runs outside CI.
    * - 1.6 Gbit/s
      - -4%
      - 20 of 20
-     - 4,698
+     - 4,953
      - 6,982
    * - 1.2 Gbit/s
      - +4%
@@ -1152,15 +1152,16 @@ tests, which runs outside CI.
      - 6,930
 
 The table is for the ranked pairs with the cross-window rule, no margin in
-the tracking windows before frequency lock and ties between neighbours to
-the later pair. Against the window maximum of the pair totals, eight runs
+the tracking windows before frequency lock and no winner on a tie between
+neighbours. Against the window maximum of the pair totals, eight runs
 locked earlier, seed 407 at 1.2 Gbit/s -4% locked 134 bits later (4,576
 bits), and the others moved by less than 10 bits:
 
 - 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs 8T,
   9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
-  sync. The tie now goes to the sync, and the run locks at 4,442 bits
-  instead of 8,402.
+  sync. The tie now gives no sync instead of a reference 9T early, and the
+  second window confirms the sync. The run locks at 6,421 bits instead of
+  8,402.
 - 1.6 Gbit/s +4%, seed 302 (7,268 to 4,613 bits), 1.2 Gbit/s +4%, seed
   408 (6,548 to 4,920), and 0.8 Gbit/s, seeds 500 and 505 at +4% and 504,
   505 and 506 at -4% (6,376 to 7,267 bits before, 4,440 to 5,637 now).

@@ -153,7 +153,6 @@ the build, and the test runner reads this list.
 - `test-va_lock_lost_sync` With the second sync wiped out, 1 of 20 runs is not locked at bit 8,000 (seed 5505 at -4%, start bit 947, 1,259 bits without lock after it). The cause is not analysed yet.
 - `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 28,382, past the bound of 8,000 bits (1 of 10 runs). The cause is not analysed yet.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- `test-model-targets` 2 of 145 cases miss the lock target. The random-start case of channel seed 1708 at +4% (variant S, 1.2 Gbit/s) locks at 8,555 bits, for the cause given under `test-lock_random_start`. The variant A case at 1.55 Gbit/s, seed 4803, +4% sets phase lock at 8,403 bits; its cause is not analysed yet. Every other variant A case also meets the RMS timing error bound over the tail of the lock run.
 - Area is far over the budget: 137,225 cells in variant S and 148,027 in variant A against about 65,000 (`make synth`, `make synth-a`). The delay lines of conditioned and equalized words and the bundle FIFO are now kept once, in `ag_eq`, and read by the filter and both loops. This took `ag_lvl` from 16,214 to 13,069 cells and left `ag_eq` at 64,335, of which 4,187 are registers. The rest of `ag_eq` is the filter (about 27,000 cells alone) and the arithmetic of the LMS.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
