@@ -295,9 +295,10 @@ of them pass.
        rival by about 5.1 eighths instead of 6.7 (SD near 4.7), and passes
        SYNC_MARGIN in about 27% of such windows instead of 38%. Otherwise
        the window is lost, and the sync of the next window follows the pair
-       by one frame less 9T, so the cross-window rule confirms it with a
-       fine event of 9T. When the pair does pass the margin the shifted
-       reference costs one more fine event, as a 9T shift does. None of the
+       by one frame and 9T, so the cross-window rule confirms it, but its
+       fine event carries the 9T (0.47%) that the next spacing takes out
+       again. When the pair does pass the margin the shifted reference
+       costs one more fine event in the same way. None of the
        late runs of the lock tests came from this case.
      - model test of the cross-window rule on this case
        (``test_lost_window_with_the_pair_beside_the_sync``),

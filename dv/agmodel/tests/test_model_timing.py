@@ -492,14 +492,14 @@ def test_cross_window_needs_two_windows_in_a_row():
 
 def test_lost_window_with_the_pair_beside_the_sync():
     # The window ends between the two 9T runs and holds the 8T-9T pair,
-    # which ties with an 8T-8T pair by rank. The sync of the next window
-    # lies one frame less 9T after it and confirms.
+    # which ties with an 8T-8T pair by rank. The sync of the next window lies
+    # one frame and 9T after it and confirms, with the 9T in its fine event.
     loop = TimingLoop()
     _close_search(loop, [(_runs(64, 72, 2000), 1), (_runs(66, 66, 9000), 1)])
     assert loop.refok == 0 and loop.previous == ((2032, 1), (9032, 1))
-    dist = 2032 + 16384 - (15456 - 72)
+    dist = 2032 + 16384 - (15456 + 72)
     event = _close_search(loop, [(_runs(72, 72, dist - 32), 1), (_runs(70, 71, 12000), 1)])
-    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist - 15456, -72)
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist - 15456, 72)
 
 
 def test_order_of_winner_cross_window_and_two_syncs():
