@@ -8,7 +8,8 @@ the cases R13 to R17. The redesign of the timing acquisition and lock
 detector got the same review, from the requirements and the plan of the
 change alone, which gave R18 to R26. The later change of the sync
 detector to the window maximum of the pair totals was reviewed the same
-way and gave R27 to R31. Each row gives the failing case, its severity, the
+way and gave R27 to R31, and the ranking of the pairs with the cross-window
+rule gave R32 to R40. Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
 of them pass.
@@ -243,13 +244,20 @@ of them pass.
        8T in about 60% of frames, so about 1.4% of syncs at -4% are taken
        one run early before frequency lock.
      - medium
-     - No change of the rule. A bias of 2 or 4 eighths towards the later
-       of two neighbours fixed the one late run of this kind in the model
-       lock study (seed 306) but made seeds 408 and 409 late, where an 8T
-       run after the sync reads long under the acquisition gains. After
-       frequency lock the narrow run window keeps the 8T-9T pair out.
-       None of the late runs of the lock tests came from this case.
-     - ``test-model-targets``, the lock tests
+     - Reduced. Pairs are ranked by their total less half the imbalance
+       of their runs, which widens the separation of the sync from the
+       8T-9T pair before frequency lock from 2.0 to 2.2 SDs at +4% and
+       from 2.4 to 2.6 at -4% (timing notes, Separation budget). A rank
+       tie between neighbours leaves the window without a winner, which
+       costs a frame instead of a reference shifted by 9T. Seed 306 at -4%
+       (runs of 69, 76 and 69 eighths) was such a tie. Giving every tie to
+       the later pair instead made seed 408 at +4% late, where an 8T run
+       after the sync read as long as the second 9T. An 8T-9T pair that
+       outranks the sync still wins.
+       A weight of 1 on the imbalance let the 8T-9T pair win more often.
+       After frequency lock the narrow run window keeps the 8T-9T pair out.
+     - model test of the rank (``test_balanced_sync_outranks_a_longer_pair_with_a_merged_run``),
+       ``test-model-targets``, the lock tests
    * - R28
      - A search window that holds two syncs (its start within 190 samples
        before a sync at +4%) gives no sync, and one further loss in the
@@ -263,7 +271,8 @@ of them pass.
        whose two wide pairs lie one frame apart (within 1,024 eighths)
        takes the later one as the reference. The three cases above reach phase
        lock at word 1,152, 6,619 bits and 7,004 bits in the model.
-     - model tests of the two-sync window, ``cp_search_two_syncs``,
+     - model tests of the two-sync window, ``ap_two_syncs_take_the_later``,
+       ``cp_search_two_syncs``,
        ``test_target_lock_from_4_percent_at_20_db``,
        ``test-lock_random_start``, ``test-va_lock_random_start``
    * - R29
@@ -281,10 +290,19 @@ of them pass.
        only the 8T-9T pair, and at -4% takes it as the reference (about
        0.26% of search windows).
      - low
-     - Not fixed. The shifted reference costs one more fine event, as a
-       9T shift does. None of the late runs of the lock tests came from
-       this case.
-     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
+     - Reduced. The rank lowers the 8T-9T pair by about 3.8 eighths and an
+       8T-8T rival by about 2.2, so alone in a window the pair leads such a
+       rival by about 5.1 eighths instead of 6.7 (SD near 4.7), and passes
+       SYNC_MARGIN in about 27% of such windows instead of 38%. Otherwise
+       the window is lost, and the sync of the next window follows the pair
+       by one frame and 9T, so the cross-window rule confirms it, but its
+       fine event carries the 9T (0.47%) that the next spacing takes out
+       again. When the pair does pass the margin the shifted reference
+       costs one more fine event in the same way. None of the
+       late runs of the lock tests came from this case.
+     - model test of the cross-window rule on this case
+       (``test_lost_window_with_the_pair_beside_the_sync``),
+       ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``,
        ``test-lock_random_start``
    * - R31
      - An 8T-8T data pair in the window fails SYNC_MARGIN = 8 against the
@@ -293,6 +311,114 @@ of them pass.
        channel seed 1708 at +4% lock at 8,555 bits in the model, where
        data pairs read 133 and 144 eighths against syncs of 135 and 142.
      - low
-     - No change. The figure is stated in the detector budget of the
-       timing notes.
-     - ``test-lock_random_start``, ``test-model-targets``
+     - Fixed by the rank and the cross-window rule. With the enable at
+       edge 41, seed 400 (+4%, 1.2 Gbit/s) has a merged pair of 55 and 84
+       eighths in its first window, which the sync of 71 and 67 now leads
+       by 11.5 eighths of rank, and it locks at 5,127 bits instead of
+       8,990 in the model. Seed 1708 loses both of its first windows by
+       rank as well (leads of 1 and 2 eighths), and the cross-window rule
+       confirms the sync of the second window against that of the first.
+       It locks at 4,919 bits instead of 8,555. The margin loss per 8T-8T pair is stated in the
+       separation budget of the timing notes.
+     - model tests of the cross-window rule
+       (``test_cross_window_confirms_the_sync_one_frame_after_the_last_window``),
+       ``test-lock_random_start``, ``test-model-targets``
+   * - R32
+     - Cross-window rule without a test on the pair itself: when one of
+       the two windows holds no sync candidate, a data pair lies in the
+       2,048-eighth band one frame after a stored candidate with a
+       probability near 1/8 per combination, up to 41% over four, and the
+       reference lands on it.
+     - medium
+     - The current candidate must pass the ``dev`` test of a tracking
+       window at the rate of its spacing (an 8T-8T pair at +4% reads
+       about 15 eighths short) and lie at most a frame back. The
+       combination (runner-up, runner-up) is kept, because with the test
+       a data pair must fall in the band and also read within TOTAL_TOL
+       of 18T.
+     - ``test_cross_window_needs_a_total_that_fits_the_spacing``,
+       ``ap_cross_window_confirms``, ``test-lock_random_start``
+   * - R33
+     - Fixed order of the combinations: with the merged pair of seed 1708
+       reading 146 (66 and 80) it outranks the sync of 142, follows the
+       stored 8T-8T pair (span -374, ``dev`` 5) and is taken ahead of the
+       sync that follows the stored sync.
+     - low
+     - Not fixed. It needs a lost first window, a merged pair that
+       outranks the sync of the second (0.6% of merged pairs come within 8
+       eighths of the sync) and lies in the band of the stored runner-up,
+       with its ``dev`` inside TOTAL_TOL. Taking only unanimous
+       combinations would lose seed 1708 itself, where (sync, sync) and
+       (merged, 8T-8T) both follow. The reference on the wrong pair costs
+       the frames of a failed tracking window.
+     - ``test_cross_window_order_of_the_candidates``
+   * - R34
+     - The cross-window rule takes the 8T-9T pair of the second window
+       when it outranks the sync there, which places the reference about
+       70 eighths early and makes the fine event 0.45% wrong.
+     - low
+     - Not fixed. It needs a lost first window (7.7% at +4%) and the
+       8T-9T pair ahead of the sync in the second (about 1.4%), so about
+       0.1% of runs. The next spacing corrects it, at the cost of a frame,
+       as for a 9T shift in a tracking window.
+     - ``test-lock_1600``, ``test-lock_1200``, ``test-lock_800``
+   * - R35
+     - A search window with stored candidates can also hold two syncs by
+       the in-window rule (a late sync and an 8T-8T pair one frame before
+       it), and the earlier rule took the data pair.
+     - low
+     - The cross-window rule is tried before the two-sync rule.
+     - ``test_order_of_winner_cross_window_and_two_syncs``,
+       ``cp_search_two_syncs``
+   * - R36
+     - The budget does not give lock within 8,000 bits on every run: a
+       second window in which nothing follows, or a first tracking window
+       that loses its sync to the margin, costs one or two frames.
+     - low
+     - Before frequency lock a tracking window no longer needs the
+       margin, and ``dev`` alone screens its winner. A lost first search
+       window costs no frame when the second holds its sync, with or
+       without a clear winner. The second search window in which nothing
+       follows is stated in the separation budget of the timing notes,
+       without a measured rate.
+     - ``test_tracking_window_needs_the_margin_only_in_frequency_lock``,
+       ``ap_confirm_needs_winner``, ``test-lock_random_start``,
+       ``test-model-targets``
+   * - R37
+     - A defect word at the closing word of a search window: the plan did
+       not say whether the candidates are stored or cleared, or whether a
+       take is allowed.
+     - low
+     - The close uses the window as it stands, so a take is allowed, and
+       a defect word then clears the stored candidates.
+     - ``test_cross_window_needs_two_windows_in_a_row``,
+       ``ap_search_without_sync_after_a_defect``
+   * - R38
+     - The plan let the pair of a tracking close word, or of a word that
+       drops the reference, open the next window, unlike step 5 of the
+       sync timing.
+     - low
+     - The RTL enters a pair as in a search window only while ``refok =
+       0`` before the word, clears the window at the register on a take,
+       and enters nothing at a tracking close. A drop happens only at a
+       tracking close. The model and the RTL agree word by word in the
+       top-level tests.
+     - ``ap_defect_restarts_search``, ``test-e2e_directed``, the lock
+       tests
+   * - R39
+     - Stored candidates that survive a disable would be compared with
+       the first window of the next run.
+     - low
+     - The stored candidates have start values and are cleared by a
+       disable and by ``rst_n`` with the rest of the sync state.
+     - ``test_cross_window_needs_two_windows_in_a_row``,
+       ``ap_disable_clears_the_candidates``
+   * - R40
+     - SYNC_MARGIN against a rank in sixteenths was ambiguous: a lead of
+       15 sixteenths passes on halved ranks and fails on the doubled
+       margin.
+     - low
+     - The rule is ``brank - runner >= 2*SYNC_MARGIN`` in the notes, the
+       model and the assertions.
+     - ``test_acceptance_needs_the_margin_the_runs_and_no_defect``,
+       ``ap_accept_only_with_margin``

@@ -1,4 +1,4 @@
-// Sync windows on the largest pair total, sync spacing, fine events and the lock detector.
+// Sync windows on the best ranked pair, sync spacing, fine events and the lock detector.
 module ag_tr_sync (
     clk,
     rst_n,
@@ -13,6 +13,7 @@ module ag_tr_sync (
     tr_defect_s3,
     tr_pair_s3,
     tr_pair_total_s3,
+    tr_pair_rank_s3,
     tr_pair_dist_s3,
     tr_pair_eligible_s3,
     tr_pair_wide_s3,
@@ -34,6 +35,7 @@ module ag_tr_sync (
   `include "ag_defs.vh"
 
   localparam integer TOTAL_W = AG_TR_TOTAL_W;
+  localparam integer RANK_W = AG_TR_RANK_W;
   localparam integer PDIST_W = AG_TR_PAIR_DIST_W;
   localparam integer TIME_W = 16;  // signed sync timer, eighths
   localparam integer SPAN_W = 12;  // fine event error, -1024 to 1024
@@ -51,6 +53,11 @@ module ag_tr_sync (
   localparam [DIST_W-1:0] DIST_STEP = 15'd32;
   localparam [DIST_W-1:0] PAIR_GAP_LO = 15'd14432;  // two syncs one frame apart, 15456 - 1024
   localparam [DIST_W-1:0] PAIR_GAP_HI = 15'd16480;  // 15456 + 1024
+  // A candidate of the last search window lies 16384 further back at the close of this one.
+  localparam integer CROSS_W = DIST_W + 2;
+  localparam signed [CROSS_W-1:0] CROSS_OFFSET = 17'sd896;  // 16384 - 15456 less the ageing
+  localparam signed [CROSS_W-1:0] CROSS_TOL = 17'sd1024;
+  localparam [DIST_W-1:0] CROSS_NEAR = 15'd15424;  // one frame less the ageing
   localparam [WORDS_W-1:0] SEARCH_WORDS = AG_TR_SEARCH_WORDS;
   localparam signed [TIME_W-1:0] WORD_EIGHTHS = 16'sd32;
   localparam signed [TIME_W-1:0] FRAME_LESS_WORD = 16'sd15424;  // 15456 - 32
@@ -78,6 +85,7 @@ module ag_tr_sync (
   input wire tr_defect_s3;
   input wire tr_pair_s3;
   input wire [TOTAL_W-1:0] tr_pair_total_s3;
+  input wire [RANK_W-1:0] tr_pair_rank_s3;
   input wire [PDIST_W-1:0] tr_pair_dist_s3;
   input wire tr_pair_eligible_s3;
   input wire tr_pair_wide_s3;
@@ -117,15 +125,25 @@ module ag_tr_sync (
   reg        [  FRAC_W-1:0] tr_frac_q;
 
   // WINDOW STATE
-  reg        [ TOTAL_W-1:0] tr_best_q;
+  reg        [ TOTAL_W-1:0] tr_best_q;  // total of the best ranked pair
+  reg        [  RANK_W-1:0] tr_brank_q;
   reg        [  DIST_W-1:0] tr_bdist_q;
   reg                       tr_bwide_q;
   reg                       tr_bnarrow_q;
   reg                       tr_blast_q;  // the best pair is the last pair formed
-  reg        [ TOTAL_W-1:0] tr_runner_q;
+  reg                       tr_btie_q;  // the best pair ties with its neighbour
+  reg        [  RANK_W-1:0] tr_runner_q;  // rank of the runner-up
+  reg        [ TOTAL_W-1:0] tr_rtotal_q;
   reg        [  DIST_W-1:0] tr_rdist_q;
   reg                       tr_rwide_q;
   reg                       tr_wdef_q;
+
+  // CANDIDATES OF THE LAST SEARCH WINDOW
+  reg                       tr_prev_q;
+  reg        [  DIST_W-1:0] tr_prev_bdist_q;
+  reg                       tr_prev_bwide_q;
+  reg        [  DIST_W-1:0] tr_prev_rdist_q;
+  reg                       tr_prev_rwide_q;
 
   // REFERENCE CORRECTION
   reg signed [  SPAN_W-1:0] tr_adj_err_q;
@@ -150,6 +168,7 @@ module ag_tr_sync (
   wire                     tr_track_close;
   wire                     tr_lead_ok;
   wire                     tr_winner;
+  wire                     tr_track_winner;
   wire        [DIST_W-1:0] tr_rdist_aged;
   wire        [DIST_W-1:0] tr_pair_gap;
   wire                     tr_two_syncs;
@@ -160,8 +179,12 @@ module ag_tr_sync (
   assign tr_pos = $signed({1'b0, tr_dist_aged});
   assign tr_search_close = !tr_refok_q && (tr_swords_q == SEARCH_WORDS);
   assign tr_track_close = tr_refok_q && (tr_time_q > tr_width + WINDOW_LAG);
-  assign tr_lead_ok = (tr_best_q - tr_runner_q) >= {{(TOTAL_W - COUNT_W) {1'b0}}, tr_cfg_sync_margin};
-  assign tr_winner = !tr_wdef_q && tr_lead_ok && (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
+  assign tr_lead_ok = (tr_brank_q - tr_runner_q) >= {{(RANK_W - COUNT_W - 1) {1'b0}}, tr_cfg_sync_margin, 1'b0};
+  assign tr_winner = !tr_wdef_q && !tr_btie_q && tr_lead_ok &&
+      (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
+
+  // Before frequency lock dev alone screens the winner of a tracking window.
+  assign tr_track_winner = !tr_wdef_q && !tr_btie_q && (tr_freq_lock ? (tr_lead_ok && tr_bnarrow_q) : tr_bwide_q);
 
   // TWO SYNCS IN A SEARCH WINDOW
   // The margin fails when the window holds two syncs, so a wide runner-up
@@ -173,6 +196,95 @@ module ag_tr_sync (
       (tr_pair_gap <= PAIR_GAP_HI);
   assign tr_later_dist = (tr_rdist_aged < tr_dist_aged) ? tr_rdist_aged : tr_dist_aged;
 
+  // CROSS-WINDOW RULE
+  // Search distances never saturate, so the unaged values are compared with
+  // limits that allow for the ageing of this word.
+  wire signed [CROSS_W-1:0] tr_span_bb;
+  wire signed [CROSS_W-1:0] tr_span_br;
+  wire signed [CROSS_W-1:0] tr_span_rb;
+  wire signed [CROSS_W-1:0] tr_span_rr;
+  wire signed [  DEV_W-1:0] tr_best_less;
+  wire signed [  DEV_W-1:0] tr_runner_less;
+  wire                      tr_best_near;
+  wire                      tr_runner_near;
+  wire                      tr_follow_bb;
+  wire                      tr_follow_br;
+  wire                      tr_follow_rb;
+  wire                      tr_follow_rr;
+  wire                      tr_cross_best;
+  wire                      tr_cross;
+  // A span that follows lies within 1024, so its top bit is a copy of the sign.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CROSS_W-1:0] tr_cross_span;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ TIME_W-1:0] tr_cross_err;
+  wire        [ DIST_W-1:0] tr_cross_dist;
+
+  assign tr_span_bb = $signed(
+      {2'b00, tr_prev_bdist_q}
+  ) - $signed(
+      {2'b00, tr_bdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_span_br = $signed(
+      {2'b00, tr_prev_rdist_q}
+  ) - $signed(
+      {2'b00, tr_bdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_span_rb = $signed(
+      {2'b00, tr_prev_bdist_q}
+  ) - $signed(
+      {2'b00, tr_rdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_span_rr = $signed(
+      {2'b00, tr_prev_rdist_q}
+  ) - $signed(
+      {2'b00, tr_rdist_q}
+  ) + CROSS_OFFSET;
+  assign tr_best_less = $signed({2'b00, tr_best_q}) - SYNC_TOTAL;
+  assign tr_runner_less = $signed({2'b00, tr_rtotal_q}) - SYNC_TOTAL;
+  assign tr_best_near = tr_bwide_q && (tr_bdist_q <= CROSS_NEAR);
+  assign tr_runner_near = tr_rwide_q && (tr_rdist_q <= CROSS_NEAR);
+
+  // A candidate follows when the spacing is within the tolerance and the
+  // pair total fits the rate that the spacing implies.
+  function automatic follows;
+    input signed [CROSS_W-1:0] span;
+    input signed [DEV_W-1:0] total_less;
+    input [COUNT_W-1:0] tol;
+    reg signed [DEV_W-1:0] rate;
+    reg signed [DEV_W-1:0] dev;
+    reg signed [DEV_W-1:0] tol_wide;
+    begin
+      rate = {{(DEV_W - CROSS_W + 7) {span[CROSS_W-1]}}, span[CROSS_W-1:7]};
+      dev = total_less - rate;
+      tol_wide = $signed({{(DEV_W - COUNT_W) {1'b0}}, tol});
+      follows = (span <= CROSS_TOL) && (span >= -CROSS_TOL) && (dev <= tol_wide) &&
+          (dev >= -tol_wide);
+    end
+  endfunction
+
+  assign tr_follow_bb = tr_best_near && tr_prev_bwide_q && follows(
+      tr_span_bb, tr_best_less, tr_cfg_total_tol
+  );
+  assign tr_follow_br = tr_best_near && tr_prev_rwide_q && follows(
+      tr_span_br, tr_best_less, tr_cfg_total_tol
+  );
+  assign tr_follow_rb = tr_runner_near && tr_prev_bwide_q && follows(
+      tr_span_rb, tr_runner_less, tr_cfg_total_tol
+  );
+  assign tr_follow_rr = tr_runner_near && tr_prev_rwide_q && follows(
+      tr_span_rr, tr_runner_less, tr_cfg_total_tol
+  );
+  assign tr_cross_best = tr_follow_bb || tr_follow_br;
+
+  // An accepted winner is the only candidate of its window.
+  assign tr_cross = tr_prev_q && (tr_cross_best || (!tr_winner && (tr_follow_rb || tr_follow_rr)));
+  assign tr_cross_span = tr_follow_bb ? tr_span_bb : tr_follow_br ? tr_span_br
+      : tr_follow_rb ? tr_span_rb : tr_span_rr;
+  assign tr_cross_dist = tr_cross_best ? tr_dist_aged : tr_rdist_aged;
+
+  assign tr_cross_err = tr_cross_span[TIME_W-1:0];
+
   // SPACING AND LENGTH CHECK, over one frame or two
   // A winner of a tracking window lies within 2048 of t, so the span fits.
   wire signed [TIME_W-1:0] tr_span;
@@ -183,6 +295,7 @@ module ag_tr_sync (
   wire                     tr_confirm;
   wire                     tr_track_miss;
   wire                     tr_search_take;
+  wire                     tr_search_confirm;
 
   assign tr_span = tr_time_q - tr_pos;
   assign tr_span_rate = tr_second_q ? {{4{tr_span[TIME_W-1]}}, tr_span[TIME_W-1:8]}
@@ -190,10 +303,11 @@ module ag_tr_sync (
   assign tr_dev = $signed({2'b00, tr_best_q}) - SYNC_TOTAL - tr_span_rate;
   assign tr_span_mag = tr_span[TIME_W-1] ? -tr_span : tr_span;
   assign tr_dev_mag = tr_dev[DEV_W-1] ? -tr_dev : tr_dev;
-  assign tr_confirm = tr_track_close && tr_winner &&
+  assign tr_confirm = tr_track_close && tr_track_winner &&
       (tr_dev_mag <= {{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
   assign tr_track_miss = tr_track_close && !tr_confirm;
-  assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs);
+  assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs || tr_cross);
+  assign tr_search_confirm = tr_search_close && tr_cross;
 
   // FINE EVENT
   wire signed [TIME_W-1:0] tr_err;
@@ -205,13 +319,14 @@ module ag_tr_sync (
   wire                     tr_event;
 
   assign tr_halve = tr_second_q || (tr_plock_block && tr_strike_q);
-  assign tr_err = tr_halve ? (tr_span >>> 1) : tr_span;
+  assign tr_err = !tr_refok_q ? tr_cross_err : tr_halve ? (tr_span >>> 1) : tr_span;
   assign tr_dead_wide = $signed({{(TIME_W - 6) {1'b0}}, tr_fine_dead});
   assign tr_event_span = (tr_err > tr_dead_wide) || (tr_err < -tr_dead_wide);
   assign tr_span_wide = (tr_span > tr_dead_wide) || (tr_span < -tr_dead_wide);
   assign tr_strike_event = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
       tr_span_wide;
-  assign tr_event = (tr_confirm && !tr_plock_block && tr_event_span) || tr_strike_event;
+  assign tr_event = ((tr_confirm || tr_search_confirm) && !tr_plock_block && tr_event_span) ||
+      tr_strike_event;
 
   // REFERENCE MOVE IN PHASE LOCK, an eighth of the clipped span
   wire signed [TIME_W-1:0] tr_tol_wide;
@@ -245,6 +360,7 @@ module ag_tr_sync (
   // NEXT LOCK STATE
   wire signed [ TIME_W-1:0] tr_time_ref;
   wire signed [ TIME_W-1:0] tr_time_later;
+  wire signed [ TIME_W-1:0] tr_time_cross;
   wire signed [ TIME_W-1:0] tr_time_on;
   reg signed  [ TIME_W-1:0] tr_time_next;
   reg                       tr_refok_next;
@@ -260,6 +376,7 @@ module ag_tr_sync (
 
   assign tr_time_ref = tr_pos - FRAME_LESS_WORD;
   assign tr_time_later = $signed({1'b0, tr_later_dist}) - FRAME_LESS_WORD;
+  assign tr_time_cross = $signed({1'b0, tr_cross_dist}) - FRAME_LESS_WORD;
   assign tr_time_on = tr_time_q - FRAME_LESS_WORD;
 
   always @(*) begin
@@ -279,7 +396,12 @@ module ag_tr_sync (
       if (tr_search_take) begin
         tr_refok_next  = 1'b1;
         tr_second_next = 1'b0;
-        tr_time_next   = tr_winner ? tr_time_ref : tr_time_later;
+        tr_time_next   = tr_cross ? tr_time_cross : tr_winner ? tr_time_ref : tr_time_later;
+        // A sync one frame after a candidate of the last window confirms at once.
+        if (tr_cross) begin
+          tr_flock_next = 1'b1;
+          tr_miss_next  = {COUNT_W{1'b0}};
+        end
       end
     end else if (tr_confirm) begin
       tr_miss_next = {COUNT_W{1'b0}};
@@ -358,6 +480,10 @@ module ag_tr_sync (
   assign tr_score_restart = tr_event || (tr_plock_block && !tr_plock_next);
 
   // REFERENCE CORRECTION, due at the third word after the event
+  wire [DIST_W-1:0] tr_event_dist;
+
+  assign tr_event_dist = tr_refok_q ? tr_dist_aged : tr_cross_dist;
+
   wire [WAIT_W-1:0] tr_adj_wait_next;
   wire signed [TIME_W-1:0] tr_time_adj;
 
@@ -367,91 +493,108 @@ module ag_tr_sync (
       tr_time_next - {{(TIME_W - ADJ_W) {tr_adj_q[ADJ_W-1]}}, tr_adj_q} : tr_time_next;
 
   // PAIR INTO THE WINDOW
-  // The window of a search that closed, of a reference that was dropped or
-  // of a tracking window that closed starts empty.
+  // A closed window, and a search window restarted by a defect, start empty.
+  // The pair of a closing search word enters as if the search went on, and a
+  // reference taken there clears the window at the register, which keeps the
+  // search decision off the compare and select paths below.
   wire                      tr_closed;
-  wire                      tr_drop;
-  wire                      tr_search_next;
   wire                      tr_in_window;
   wire                      tr_enter;
   wire                      tr_fresh;
   wire signed [ TIME_W-1:0] tr_pair_span;
   wire        [TOTAL_W-1:0] tr_base_best;
-  wire        [TOTAL_W-1:0] tr_base_runner;
+  wire        [ RANK_W-1:0] tr_base_rank;
+  wire        [ RANK_W-1:0] tr_base_runner;
+  wire        [TOTAL_W-1:0] tr_base_rtotal;
   wire        [ DIST_W-1:0] tr_base_rdist;
   wire                      tr_base_rwide;
   wire        [ DIST_W-1:0] tr_base_dist;
   wire                      tr_base_wide;
   wire                      tr_base_narrow;
   wire                      tr_base_last;
+  wire                      tr_base_tie;
   wire                      tr_base_wdef;
   wire                      tr_beside;
+  wire                      tr_tie;
   wire                      tr_greater;
 
   assign tr_closed = tr_search_close || tr_track_close;
-  assign tr_drop = (tr_refok_q && !tr_refok_next) || (tr_search_close && tr_refok_next) ||
-      (!tr_refok_next && tr_defect_s3);
-  assign tr_search_next = !tr_refok_next && !tr_drop;
   assign tr_pair_span = tr_time_q - $signed({{(TIME_W - PDIST_W) {1'b0}}, tr_pair_dist_s3});
   assign tr_in_window = (tr_pair_span <= tr_width) && (tr_pair_span >= -tr_width);
   assign tr_enter = tr_pair_s3 && tr_pair_eligible_s3 &&
-      (tr_search_next || (tr_refok_next && !tr_closed && tr_in_window));
-  assign tr_fresh = tr_closed || tr_drop;
+      (tr_refok_q ? (!tr_track_close && tr_in_window) : !tr_defect_s3);
+  assign tr_fresh = tr_closed || (!tr_refok_q && tr_defect_s3);
 
   assign tr_base_best = tr_fresh ? {TOTAL_W{1'b0}} : tr_best_q;
-  assign tr_base_runner = tr_fresh ? {TOTAL_W{1'b0}} : tr_runner_q;
+  assign tr_base_rank = tr_fresh ? {RANK_W{1'b0}} : tr_brank_q;
+  assign tr_base_runner = tr_fresh ? {RANK_W{1'b0}} : tr_runner_q;
+  assign tr_base_rtotal = tr_fresh ? {TOTAL_W{1'b0}} : tr_rtotal_q;
   assign tr_base_rdist = tr_fresh ? {DIST_W{1'b0}} : tr_rdist_aged;
   assign tr_base_rwide = !tr_fresh && tr_rwide_q;
   assign tr_base_dist = tr_fresh ? {DIST_W{1'b0}} : tr_dist_aged;
   assign tr_base_wide = !tr_fresh && tr_bwide_q;
   assign tr_base_narrow = !tr_fresh && tr_bnarrow_q;
   assign tr_base_last = !tr_fresh && tr_blast_q;
+  assign tr_base_tie = !tr_fresh && tr_btie_q;
   assign tr_base_wdef = !tr_fresh && tr_wdef_q;
   assign tr_beside = tr_pair_neighbour_s3 && tr_base_last;
-  assign tr_greater = tr_pair_total_s3 > tr_base_best;
+  // A tie between neighbours keeps the later pair, since the run before a
+  // sync is mostly 8T, and leaves the window without a clear winner.
+  assign tr_tie = tr_beside && (tr_pair_rank_s3 == tr_base_rank);
+  assign tr_greater = (tr_pair_rank_s3 > tr_base_rank) || tr_tie;
 
   reg [TOTAL_W-1:0] tr_best_next;
-  reg [TOTAL_W-1:0] tr_runner_next;
+  reg [ RANK_W-1:0] tr_brank_next;
+  reg [ RANK_W-1:0] tr_runner_next;
+  reg [TOTAL_W-1:0] tr_rtotal_next;
   reg [ DIST_W-1:0] tr_rdist_next;
   reg               tr_rwide_next;
   reg [ DIST_W-1:0] tr_bdist_next;
   reg               tr_bwide_next;
   reg               tr_bnarrow_next;
   reg               tr_blast_next;
+  reg               tr_btie_next;
   reg               tr_wdef_next;
 
   always @(*) begin
     tr_best_next    = tr_base_best;
+    tr_brank_next   = tr_base_rank;
     tr_runner_next  = tr_base_runner;
+    tr_rtotal_next  = tr_base_rtotal;
     tr_rdist_next   = tr_base_rdist;
     tr_rwide_next   = tr_base_rwide;
     tr_bdist_next   = tr_base_dist;
     tr_bwide_next   = tr_base_wide;
     tr_bnarrow_next = tr_base_narrow;
     tr_blast_next   = tr_base_last && !tr_pair_s3;
+    tr_btie_next    = tr_base_tie;
     tr_wdef_next    = tr_base_wdef;
 
     if (tr_enter) begin
       if (tr_greater) begin
         tr_best_next    = tr_pair_total_s3;
+        tr_brank_next   = tr_pair_rank_s3;
         tr_bdist_next   = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
         tr_bwide_next   = tr_pair_wide_s3;
         tr_bnarrow_next = tr_pair_narrow_s3;
         tr_blast_next   = 1'b1;
+        tr_btie_next    = tr_tie;
         if (!tr_beside) begin
-          tr_runner_next = tr_base_best;
+          tr_runner_next = tr_base_rank;
+          tr_rtotal_next = tr_base_best;
           tr_rdist_next  = tr_base_dist;
           tr_rwide_next  = tr_base_wide;
         end
-      end else if (!tr_beside && (tr_pair_total_s3 > tr_base_runner)) begin
-        tr_runner_next = tr_pair_total_s3;
+      end else if (!tr_beside && (tr_pair_rank_s3 > tr_base_runner)) begin
+        tr_runner_next = tr_pair_rank_s3;
+        tr_rtotal_next = tr_pair_total_s3;
         tr_rdist_next  = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
         tr_rwide_next  = tr_pair_wide_s3;
       end
     end
 
     // A defect word costs the tracking window its sync.
-    if (tr_refok_next && !tr_closed && (tr_time_q >= -tr_width) && tr_defect_s3) begin
+    if (tr_refok_q && !tr_closed && (tr_time_q >= -tr_width) && tr_defect_s3) begin
       tr_wdef_next = 1'b1;
     end
   end
@@ -459,8 +602,15 @@ module ag_tr_sync (
   // SEARCH WINDOW LENGTH
   wire [WORDS_W-1:0] tr_swords_next;
 
-  assign tr_swords_next = !tr_search_next ? {WORDS_W{1'b0}}
+  assign tr_swords_next = (tr_refok_q || tr_defect_s3 || tr_search_take) ? {WORDS_W{1'b0}}
       : tr_search_close ? {{(WORDS_W - 1) {1'b0}}, 1'b1} : tr_swords_q + 1'b1;
+
+  // CANDIDATES KEPT FOR THE NEXT SEARCH WINDOW
+  wire tr_prev_keep;
+  wire tr_prev_next;
+
+  assign tr_prev_keep = tr_search_close && !tr_search_take && !tr_defect_s3;
+  assign tr_prev_next = tr_search_close ? tr_prev_keep : tr_prev_q && !tr_refok_q && !tr_defect_s3;
 
   // STAGE 4
   always @(posedge clk or negedge rst_n) begin
@@ -481,17 +631,25 @@ module ag_tr_sync (
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
       tr_best_q       <= {TOTAL_W{1'b0}};
+      tr_brank_q      <= {RANK_W{1'b0}};
       tr_bdist_q      <= {DIST_W{1'b0}};
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
-      tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_btie_q       <= 1'b0;
+      tr_runner_q     <= {RANK_W{1'b0}};
+      tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
       tr_adj_wait_q   <= {WAIT_W{1'b0}};
+      tr_prev_q       <= 1'b0;
+      tr_prev_bdist_q <= {DIST_W{1'b0}};
+      tr_prev_bwide_q <= 1'b0;
+      tr_prev_rdist_q <= {DIST_W{1'b0}};
+      tr_prev_rwide_q <= 1'b0;
     end else if (!regs_enable) begin
       tr_refok_q      <= 1'b0;
       tr_swords_q     <= {WORDS_W{1'b0}};
@@ -509,17 +667,25 @@ module ag_tr_sync (
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
       tr_best_q       <= {TOTAL_W{1'b0}};
+      tr_brank_q      <= {RANK_W{1'b0}};
       tr_bdist_q      <= {DIST_W{1'b0}};
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
-      tr_runner_q     <= {TOTAL_W{1'b0}};
+      tr_btie_q       <= 1'b0;
+      tr_runner_q     <= {RANK_W{1'b0}};
+      tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
       tr_adj_wait_q   <= {WAIT_W{1'b0}};
+      tr_prev_q       <= 1'b0;
+      tr_prev_bdist_q <= {DIST_W{1'b0}};
+      tr_prev_bwide_q <= 1'b0;
+      tr_prev_rdist_q <= {DIST_W{1'b0}};
+      tr_prev_rwide_q <= 1'b0;
     end else if (tr_valid_s3) begin
       tr_refok_q      <= tr_refok_next;
       tr_swords_q     <= tr_swords_next;
@@ -536,19 +702,47 @@ module ag_tr_sync (
       tr_event_s4     <= tr_event;
       tr_event_err_s4 <= tr_err[SPAN_W-1:0];
       tr_freq_lost_s4 <= tr_freq_lock && !tr_flock_next;
-      tr_best_q       <= tr_best_next;
-      tr_bdist_q      <= tr_bdist_next;
-      tr_bwide_q      <= tr_bwide_next;
-      tr_bnarrow_q    <= tr_bnarrow_next;
-      tr_blast_q      <= tr_blast_next;
-      tr_runner_q     <= tr_runner_next;
-      tr_rdist_q      <= tr_rdist_next;
-      tr_rwide_q      <= tr_rwide_next;
-      tr_wdef_q       <= tr_wdef_next;
       tr_adj_wait_q   <= tr_adj_wait_next;
+
+      // A reference taken by a search window starts the tracking window empty.
+      if (tr_search_take) begin
+        tr_best_q    <= {TOTAL_W{1'b0}};
+        tr_brank_q   <= {RANK_W{1'b0}};
+        tr_bdist_q   <= {DIST_W{1'b0}};
+        tr_bwide_q   <= 1'b0;
+        tr_bnarrow_q <= 1'b0;
+        tr_blast_q   <= 1'b0;
+        tr_btie_q    <= 1'b0;
+        tr_runner_q  <= {RANK_W{1'b0}};
+        tr_rtotal_q  <= {TOTAL_W{1'b0}};
+        tr_rdist_q   <= {DIST_W{1'b0}};
+        tr_rwide_q   <= 1'b0;
+        tr_wdef_q    <= 1'b0;
+      end else begin
+        tr_best_q    <= tr_best_next;
+        tr_brank_q   <= tr_brank_next;
+        tr_bdist_q   <= tr_bdist_next;
+        tr_bwide_q   <= tr_bwide_next;
+        tr_bnarrow_q <= tr_bnarrow_next;
+        tr_blast_q   <= tr_blast_next;
+        tr_btie_q    <= tr_btie_next;
+        tr_runner_q  <= tr_runner_next;
+        tr_rtotal_q  <= tr_rtotal_next;
+        tr_rdist_q   <= tr_rdist_next;
+        tr_rwide_q   <= tr_rwide_next;
+        tr_wdef_q    <= tr_wdef_next;
+      end
+
+      tr_prev_q <= tr_prev_next;
+      if (tr_prev_keep) begin
+        tr_prev_bdist_q <= tr_dist_aged;
+        tr_prev_bwide_q <= tr_bwide_q;
+        tr_prev_rdist_q <= tr_rdist_aged;
+        tr_prev_rwide_q <= tr_rwide_q;
+      end
       if (tr_event) begin
         tr_adj_err_q <= tr_err[SPAN_W-1:0];
-        tr_adj_lag_q <= ({{(LAGGED_W - DIST_W) {1'b0}}, tr_dist_aged} + CORRECTION_LAG) *
+        tr_adj_lag_q <= ({{(LAGGED_W - DIST_W) {1'b0}}, tr_event_dist} + CORRECTION_LAG) *
             EVENT_SCALE;
       end
     end

@@ -124,19 +124,22 @@ and ``E(n) = 0`` for a word with ``def(n)`` set.
 Frequency detector
 ------------------
 
-The sync is the longest pair of runs of its frame. At every crossing the
-pair total, the sum of the two runs that end there, is measured from the
-crossing fractions. Within one frame the 9T-9T sync (18T, 144 eighths at
-lock) is longer than every data pair (at most 8T-8T, 16T) by two channel
-bits at every offset of the capture range. That is about 16 eighths
-against a standard deviation of the pair total near 3.7 eighths at 20 dB.
-A fixed run-length window cannot make this separation, because 8T at +4%
-and 9T at -4% are 5 eighths apart at the sample rate. The detector
-therefore keeps a running maximum of the pair totals over a window,
-together with its position and a runner-up, and accepts the winner of a
-window as the sync only when it beats the runner-up by SYNC_MARGIN and its
-runs lie inside the run-length limits. The spacing of accepted syncs
-against 1,932 bits (15456 eighths) gives the frequency error.
+The sync is the best ranked pair of runs of its frame. At every crossing
+the two runs that end there are measured from the crossing fractions. Two
+facts hold for the 9T-9T sync at every offset of the capture range. It is
+longer than every data pair (at most 8T-8T, 16T) by two channel bits, and
+its two runs are equal. The pairs that beat it by length alone are not
+equal: the 8T-9T pair beside it, and a data pair with a run merged over a
+missed 2T crossing. A fixed run-length window cannot make the separation,
+because 8T at +4% and 9T at -4% are 5 eighths apart at the sample rate.
+The detector therefore ranks every pair by its total less half the
+imbalance of its runs, keeps the best ranked pair of a window together
+with its position and a runner-up, and accepts the best as the sync only
+when it leads the runner-up by SYNC_MARGIN and its runs lie inside the
+run-length limits. A search window without such a winner can still give
+the sync from the frame period, against a candidate of the window before
+it. The spacing of accepted syncs against 1,932 bits (15456 eighths)
+gives the frequency error.
 
 Before a sync reference is held the windows are 512 words long and follow
 each other (search windows). 512 words are 2,048 samples, one nominal frame
@@ -182,7 +185,8 @@ For each word *n*:
 3. Else, with ``len = age + p1``, the run that ends at the first crossing:
 
    a. If ``single = 1`` the word forms a pair of the runs ``prevlen`` and
-      ``len``, with total ``total = prevlen + len``. Its reference point is
+      ``len``, with total ``total = prevlen + len`` and rank ``rank =
+      2*total - |len - prevlen|``. Its reference point is
       ``(c0 + 2*c1 + c2)/4`` of its three crossings, ``c1`` being the
       crossing between the runs. Its distance from the start of word *n+1*
       is ``d = age + 32 - ((len - prevlen) >> 2)``. The pair is the
@@ -200,6 +204,10 @@ the sampling phase by up to a tenth of a sample per word, so single runs of
 a sync read from 58 to 80 eighths at 0.8 Gbit/s, and only the total is
 checked. After frequency lock the narrow window also keeps the 8T-9T pair
 beside a sync out.
+
+The rank is in sixteenths of a sample. It equals ``total + 2*min(prevlen,
+len)``, which is how the RTL forms it, with one adder after the run
+lengths.
 
 Pairs are formed at the first crossing of a word after a word with one
 crossing only. A pair that ends at a later crossing of a word, or whose
@@ -220,7 +228,11 @@ Window maximum
    * - ``best``
      - 0 to 176
      - 0
-     - largest total of the window, 0 when none
+     - total of the best ranked pair of the window, 0 when none
+   * - ``brank``
+     - 0 to 352
+     - 0
+     - its rank, 0 when none
    * - ``bdist``
      - 0 to 32767
      - 0
@@ -233,10 +245,14 @@ Window maximum
      - 0, 1
      - 0
      - it is the last pair formed
-   * - ``runner``
-     - 0 to 176
+   * - ``btie``
+     - 0, 1
      - 0
-     - runner-up of the window
+     - it ties in rank with the neighbour before it
+   * - ``runner``
+     - 0 to 352
+     - 0
+     - rank of the runner-up of the window
    * - ``rdist``
      - 0 to 32767
      - 0
@@ -251,13 +267,16 @@ Window maximum
      - 0
      - the window holds a defect word
 
-An eligible pair with total *v* that enters the window is a neighbour of
+An eligible pair with rank *v* that enters the window is a neighbour of
 ``best`` when the pair is a neighbour (``chain = 1`` before step 3b) and
 ``blast = 1``. Then:
 
-- If ``v > best``: ``runner = best``, ``rdist = bdist`` and ``rwide =
-  bwide`` unless the pair is a neighbour of ``best``, and ``best = v``,
-  ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast = 1``.
+- If ``v > brank``, or ``v = brank`` and the pair is a neighbour of
+  ``best``: ``btie = 1`` in the second case and 0 otherwise, ``runner =
+  brank``, ``rdist = bdist`` and ``rwide =
+  bwide`` unless the pair is a neighbour of ``best``, and ``brank = v``,
+  ``best``, ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast =
+  1``.
 - Otherwise, if ``v > runner`` and the pair is not a neighbour of
   ``best``, ``runner = v``, ``rdist = d`` and ``rwide`` from the pair.
   ``blast = 0`` in either case.
@@ -265,24 +284,36 @@ An eligible pair with total *v* that enters the window is a neighbour of
 Every pair formed that does not become ``best`` clears ``blast``, whether
 it enters the window or not. A pair that shares a run with the winner is
 thus never its runner-up, so the 8T-9T pair next to a sync does not
-defeat it. A tie gives ``runner = best`` and no accepted winner.
+defeat it. A tie between neighbours cannot tell the sync from the 8T-9T
+pair beside it, so ``btie = 1`` leaves the window without a winner. The
+later pair is kept as its candidate for the cross-window rule, because the
+last data run of a frame is 8T in about 60% of frames, while the run after
+the sync is an ordinary data run. Any other tie gives ``runner = brank``
+and no accepted winner.
 
 ``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
 at every word, ahead of the decision. A window *resets* by setting
-``best``, ``bdist``, ``runner``, ``rdist``, ``rwide``, ``bwide``,
-``bnarrow``, ``blast`` and ``wdef`` to 0.
+``best``, ``brank``, ``btie``, ``bdist``, ``runner``, ``rtotal``,
+``rdist``, ``rwide``, ``bwide``, ``bnarrow``, ``blast`` and ``wdef`` to 0.
 
 The winner of a window is *accepted* when
 
 .. code-block:: text
 
-   wdef = 0  and  best - runner >= SYNC_MARGIN  and
+   wdef = 0  and  btie = 0  and  brank - runner >= 2*SYNC_MARGIN  and
    (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
 
-with ``flock`` before the word. A window without an accepted winner gives
-no sync, except for a search window that holds two syncs (below). This
-covers a blank, a defect, a window that missed its sync and a window of
-heavy noise.
+with ``flock`` before the word. A tracking window while ``flock = 0`` drops
+the margin from this test, so its winner needs ``wdef = 0``, ``btie = 0``
+and ``bwide = 1`` only, and ``dev`` (step 2 of the sync timing) alone screens it. There
+the pairs near the expected point are the sync and a few data pairs, an
+8T-8T pair fails ``dev`` by about 15 eighths, and the margin would only
+cost syncs that ``dev`` passes. A window without an accepted winner gives
+no sync, except for a search window that holds two syncs or that finds its
+sync one frame after a candidate of the search window before it (below),
+which comes first. This covers a blank, a defect, a window that missed its
+sync and a window of heavy noise. The total of the winner, not its rank, is
+checked against the spacing (``dev`` in the sync timing).
 
 A search window whose start lies within 2,048 samples less one frame of a
 sync (up to 10% of windows at +4%) contains two syncs, and their pairs
@@ -296,6 +327,79 @@ two syncs* when
 
 The 1,024 eighths cover the 4% offset (618 eighths over a frame) with room
 for the spread of the pair points.
+
+Cross-window rule
+~~~~~~~~~~~~~~~~~
+
+A search window can also lose its single sync to the margin, most often
+to an 8T-8T pair that reads long at +4% (section "Separation budget").
+Search windows follow each other by exactly 512 words, so a sync of the
+next window lies one frame after the sync of the lost one. The frame
+period then decides between the candidates of the two windows, and the
+spacing of the two syncs measures the frequency at once, as a tracking
+window would. A search window that closes without a reference keeps its
+best pair and runner-up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Range
+     - Start
+     - Meaning
+   * - ``prev``
+     - 0, 1
+     - 0
+     - the candidates below belong to the search window just before the
+       current one
+   * - ``pbdist``, ``prdist``
+     - 0 to 32767
+     - 0
+     - ``bdist`` and ``rdist`` of that window at its close
+   * - ``pbwide``, ``prwide``
+     - 0, 1
+     - 0
+     - ``bwide`` and ``rwide`` of that window at its close
+
+The window itself also keeps the total of its runner-up (``rtotal``, 0 to
+176, start 0), which is set with ``runner`` and reset with the window. At
+the close of the next search window, 16384 eighths later, a current
+candidate (distance *c*, total *v*, wide flag *w*) *follows* a previous
+one (distance *p*, wide flag *u*) when
+
+.. code-block:: text
+
+   span = p + 16384 - c - 15456
+   w = 1  and  u = 1  and  c <= 15456  and  |span| <= 1024  and
+   |v - 144 - (span >> 7)| <= TOTAL_TOL
+
+The test on the total is ``dev`` of a tracking window, and it keeps out an
+8T-8T pair, which reads about 15 eighths short at the rate of its spacing.
+A candidate more than a frame back is left out, because the sync after it
+may already have passed and its tracking window would close while the
+correction of the fine event is still due.
+
+The combinations are tried in the order (``bdist``, ``pbdist``),
+(``bdist``, ``prdist``), (``rdist``, ``pbdist``), (``rdist``,
+``prdist``). When the window has an accepted winner only the first two
+are tried, so the rule never passes over a clear winner. The current
+candidate of the first combination that follows is a confirmed sync: ``refok
+= 1``, ``miss = 0`` and the rules for ``P = 0`` in step 2 of the sync
+timing apply with that ``span`` and the candidate as the winner. So
+``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
+``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
+correction as for a tracking window. Then ``prev = 0``.
+
+A search window that closes without a reference sets ``prev = 1`` and
+stores its own candidates, so the rule always looks one window back. A
+defect word while ``refok = 0`` sets ``prev = 0``, the closing word
+included, because the next window then starts later. The close itself
+uses the window as it stands. Empty candidates are never wide.
+
+A distance inside a search window stays below 17,407 eighths (a pair
+point at most 1,023 eighths back, aged by 512 words), so it never
+saturates there. The RTL therefore compares the unaged distances against
+limits shifted by one word.
 
 Sync timing
 ~~~~~~~~~~~
@@ -367,11 +471,13 @@ With a reference held, ``W = 1024 << second`` is the half width of the
 tracking window.
 
 1. Search window (``refok = 0``). When ``swords = 512`` the window closes.
-   If its winner is accepted it becomes the reference: ``refok = 1``,
-   ``second = 0``, ``tsync = bdist - 15456``. Otherwise, if the window
-   holds two syncs, the later of the two pairs becomes the reference in
-   the same way, with ``tsync = min(bdist, rdist) - 15456``. The window
-   resets. Nothing else changes.
+   If a current candidate follows a previous one (cross-window rule), it
+   is a confirmed sync as that section states. Otherwise, if the winner is
+   accepted it becomes the reference: ``refok = 1``, ``second = 0``,
+   ``tsync = bdist - 15456``. Otherwise, if the window holds two syncs,
+   the later of the two pairs becomes the reference in the same way, with
+   ``tsync = min(bdist, rdist) - 15456``. The window resets, and ``prev``
+   is set as the cross-window rule states. Nothing else changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -424,11 +530,11 @@ tracking window.
    ``second = 0``.
 5. The pair of the word enters the window as follows. With ``refok = 0``
    after steps 1 to 4 and ``refok = 1`` before them, or a search window
-   that accepted in step 1, the window resets, ``swords = 0`` and the pair
-   is dropped. With ``refok = 0`` otherwise, a word with ``def(n)`` set
-   resets the window and sets ``swords = 0``, so the next search window
-   starts after the defect, and any other word enters its pair and sets
-   ``swords = swords + 1``. With ``refok = 1`` and no window closed in this
+   that took a reference in step 1, the window resets, ``swords = 0`` and
+   the pair is dropped. With ``refok = 0`` otherwise, a word with
+   ``def(n)`` set resets the window and sets ``swords = 0`` and ``prev =
+   0``, so the next search window starts after the defect, and any other
+   word enters its pair and sets ``swords = swords + 1``. With ``refok = 1`` and no window closed in this
    word, the pair enters when ``|t - d| <= W``, and ``wdef = wdef OR
    def(n)`` when ``t >= -W``.
 
@@ -910,7 +1016,8 @@ LOCK_TIME (static):
    * - [31:28]
      - SYNC_MARGIN
      - 8
-     - eighths by which the winner of a window must exceed its runner-up
+     - eighths by which the rank of the winner of a window, halved, must
+       exceed that of its runner-up
 
 A zero count, and a SCORE_MIN of zero, act as one. SCORE_MIN is compared
 with the sum of a whole block, so it must be scaled with the block length.
@@ -950,15 +1057,11 @@ standard deviation near 0.63 *T* at a detector gain of 3.2 eighths per *T*
 and word. The loop noise bandwidth must therefore stay near 1e-3 per word
 to keep the timing error below 3% of *T*, which sets the tracking gains.
 
-- One 9T length has a standard deviation near 0.33 *T* (3.7%), and the
-  sum of the two 9T lengths is no better (3.7 eighths in 144). Under the
+- One 9T length has a standard deviation near 0.33 *T* (3.7%). Under the
   acquisition gains the sampling phase moves with the phase error, and
   single runs spread further (58 to 80 eighths for a 9T run at 0.8
-  Gbit/s). The sync leads an 8T-8T data pair by 15 to 17 eighths, so with
-  SYNC_MARGIN = 8 such a pair in the window takes the sync's window in
-  about 4% to 8% of cases at +4%. An 8T-9T pair beside the sync is taken
-  instead of the sync in about 1% to 2% of syncs before frequency lock,
-  which shifts one spacing by 9T.
+  Gbit/s). The separation of the sync from its rivals is budgeted on the
+  rank below.
 - The sync spacing has the same end-point noise over 1,932 bits, a
   standard deviation near 3 eighths, or 0.02% (5 codes at 1.6 GHz). One
   confirmed spacing takes a 4% offset to within the pull-in range of the
@@ -989,6 +1092,90 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),
   and a slip of 8 eighths stays beyond it.
+
+Separation budget
+~~~~~~~~~~~~~~~~~
+
+We measured every pair formed before frequency lock in the variant S lock
+runs of channel seeds 300 to 319 (1.6 Gbit/s), 400 to 419 and 600 to 619
+(1.2 Gbit/s) and 500 to 519 (0.8 Gbit/s), at +4% and -4%, 20 dB, and
+labelled each pair against the channel bits. The figures are in eighths,
+with the rank halved to the same scale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - Offset
+     - Total, mean and SD
+     - Rank / 2, mean and SD
+     - Gap to the sync in SDs, total
+     - Gap to the sync in SDs, rank
+   * - 9T-9T sync
+     - +4%
+     - 138.8, 3.1
+     - 137.1, 3.2
+     -
+     -
+   * - 8T-8T data pair
+     - +4%
+     - 124.0, 3.3
+     - 121.9, 3.4
+     - 3.3
+     - 3.3
+   * - 8T-9T pair beside the sync
+     - +4%
+     - 130.7, 2.7
+     - 126.9, 3.3
+     - 2.0
+     - 2.2
+   * - 9T-9T sync
+     - -4%
+     - 150.8, 3.0
+     - 148.9, 3.1
+     -
+     -
+   * - 8T-8T data pair
+     - -4%
+     - 134.5, 3.2
+     - 132.6, 3.3
+     - 3.7
+     - 3.6
+   * - 8T-9T pair beside the sync
+     - -4%
+     - 141.6, 2.4
+     - 137.6, 3.1
+     - 2.4
+     - 2.6
+
+The gap is the difference of the means over the SD of the difference of
+two independent pairs. The imbalance of the sync has a mean near 3.8
+eighths and that of the 8T-9T pair near 7.7, so half the imbalance
+widens the gap to that pair by 2 eighths and adds less noise than it
+gains. Weights of 1/8, 1/4, 3/8, 3/4 and 1 were also tried. At 1 the
+8T-9T pair beside the sync won outright in 8 of the windows below, so we
+stayed at 1/2. Pairs with a merged run spread widely (total 84 with an
+SD near 23). Of these, 1.7% came within 8 eighths of the mean sync total,
+and 0.6% within 8 of the mean sync rank.
+
+With SYNC_MARGIN = 8 one 8T-8T pair in the window fails the sync with a
+probability near 6% at +4% (1.5 SDs of the difference) and near 3% at
+-4% (1.8 SDs). Over windows of 512 words that hold one sync, cut from the same runs
+at four start points, the sync led its best rival that shares no run with
+it by less than 8 eighths in 7.7% of windows at +4% and 2.3% at -4% (11.7%
+and 7.2% on the total alone), and was outranked in none of 351 and 348
+windows (4.6% and 0.6% on the total alone). A window lost to the margin
+costs no frame when the next search window finds the sync one frame
+later, whether that window has a clear winner or not, because the two
+syncs then give the fine event at its close.
+
+A tracking window before frequency lock needs no margin, so the margin
+costs it no sync. What remains is a second search window in which no
+candidate follows (its sync outranked by two pairs, lost to a merged run,
+or more than a frame back), which leaves the reference to the window after
+it, and a tracking window whose sync fails ``dev``. Each costs one or two
+frames. We did not measure their rates, nor the pairs of variant A in this
+way. The lock cases of variant A are in the results below.
 
 Closed-loop results
 -------------------
@@ -1024,51 +1211,59 @@ tests, which runs outside CI.
      - +4%
      - 20 of 20
      - 5,123
-     - 7,268
+     - 7,267
    * - 1.6 Gbit/s
      - -4%
-     - 19 of 20
+     - 20 of 20
      - 4,953
-     - 8,402
+     - 6,982
    * - 1.2 Gbit/s
      - +4%
      - 20 of 20
      - 5,124
-     - 6,548
+     - 5,637
    * - 1.2 Gbit/s
      - -4%
      - 20 of 20
-     - 4,443
+     - 4,444
      - 4,957
    * - 0.8 Gbit/s
      - +4%
      - 19 of 20
-     - 5,125
-     - 10,242
+     - 5,124
+     - 10,243
    * - 0.8 Gbit/s
      - -4%
      - 20 of 20
-     - 4,954
+     - 4,699
      - 6,930
 
-Frequency lock came at a median of 4,097 bits. The two late runs have
-these causes:
+The table is for the ranked pairs with the cross-window rule, no margin in
+the tracking windows before frequency lock and no winner on a tie between
+neighbours. Against the window maximum of the pair totals, eight runs
+locked earlier, seed 407 at 1.2 Gbit/s -4% locked 134 bits later (4,576
+bits), and the others moved by less than 10 bits:
 
-- 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs
-  8T, 9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
-  sync and keeps the maximum. The first spacing is 9T short, and the
-  corrections take two more frames.
-- 0.8 Gbit/s +4%, seed 516: the fine event is correct and phase lock is set
-  near bit 4,600, but two blocks below zero clear it under the middle gear
-  and the loop relocks at 10,242 bits. The sync detector plays no part.
+- 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs 8T,
+  9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
+  sync. The tie now gives no sync instead of a reference 9T early, and the
+  second window confirms the sync. The run locks at 6,421 bits instead of
+  8,402.
+- 1.6 Gbit/s +4%, seed 302 (7,268 to 4,613 bits), 1.2 Gbit/s +4%, seed
+  408 (6,548 to 4,920), and 0.8 Gbit/s, seeds 500 and 505 at +4% and 504,
+  505 and 506 at -4% (6,376 to 7,267 bits before, 4,440 to 5,637 now).
+  Their first search window or their first tracking window had lost the
+  sync to SYNC_MARGIN against pairs of uneven runs.
 
-With SYNC_MARGIN at 4 and 6 the same two runs were late, and at 2 four
-(a data pair taken for the sync). In variant A the target cases of the
-model tests (channel seeds 4600 to 4604, 4700 to 4704 and 4800 to 4804 at
-both offsets, and 4705 at -4%, 31 runs of 32,000 bits) all locked within
-8,000 bits. The full variant A study and the model studies of extreme
-asymmetry and of a blank after lock were not run again with the window
-detector. The testbench tests ``asym`` and ``blank`` pass with it.
+The one late run left, 0.8 Gbit/s +4% seed 516, has a correct fine event
+and phase lock near bit 4,600, but two blocks below zero clear it under
+the middle gear and the loop relocks at 10,243 bits. The sync detector
+plays no part. With the window maximum of the totals, SYNC_MARGIN at 4 and
+6 left two runs late, and at 2 four (a data pair taken for the sync). The
+variant A lock cases are those of the model target tests (section
+"Timing error" lists them). The model studies of extreme asymmetry and of
+a blank after lock were not run again with this detector. The testbench
+tests are listed in the README.
 
 Timing error
 ~~~~~~~~~~~~

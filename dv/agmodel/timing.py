@@ -9,7 +9,8 @@ RUN_LIMIT = 88
 WINDOW = 1024
 WINDOW_LAG = 128  # a pair ends at most this far after its reference point
 SEARCH_WORDS = 512  # one frame plus the capture range
-PAIR_TOL = 1024  # two syncs of a search window lie one frame apart within this
+PAIR_TOL = 1024  # two syncs lie one frame apart within this
+SEARCH_SPAN = SEARCH_WORDS * 32  # from one search window close to the next, eighths
 DIST_MAX = 32767
 CORRECTION_LAG = 604  # eighths from a fine event to its effect on the sampling
 ADJ_WAIT = 3  # words from a fine event to its reference correction
@@ -99,19 +100,27 @@ class PairTracker:
         return pair
 
 
+def pair_rank(pair):
+    """Rank of a pair in sixteenths, its total less half the imbalance of its runs."""
+    return 2 * pair[0] - abs(pair[3] - pair[2])
+
+
 class WindowMax:
-    """Largest pair total of a window, its position and the runner-up."""
+    """Best ranked pair of a window, its position and the runner-up."""
 
     def __init__(self):
         self.reset()
 
     def reset(self):
         self.best = 0
+        self.rank = 0
         self.dist = 0
         self.wide = 0
         self.narrow = 0
         self.last = 0
+        self.tie = 0
         self.runner = 0
+        self.rtotal = 0
         self.rdist = 0
         self.rwide = 0
         self.defect = 0
@@ -120,30 +129,38 @@ class WindowMax:
         self.dist = min(self.dist + 32, DIST_MAX)
         self.rdist = min(self.rdist + 32, DIST_MAX)
 
-    def _second(self, total, dist, wide):
-        self.runner = total
+    def _second(self, rank, total, dist, wide):
+        self.runner = rank
+        self.rtotal = total
         self.rdist = dist
         self.rwide = wide
 
     def enter(self, pair, wide, narrow):
         total, distance, _, _, neighbour = pair
+        rank = pair_rank(pair)
         beside = neighbour and self.last
-        if total > self.best:
+        # A tie between neighbours cannot tell the sync from the 8T-9T pair
+        # beside it, so the window has no clear winner. The later pair is
+        # kept as the candidate, because the run before a sync is mostly 8T.
+        tie = beside and rank == self.rank
+        if rank > self.rank or tie:
+            self.tie = int(tie)
             if not beside:
-                self._second(self.best, self.dist, self.wide)
+                self._second(self.rank, self.best, self.dist, self.wide)
             self.best = total
+            self.rank = rank
             self.dist = distance
             self.wide = wide
             self.narrow = narrow
             self.last = 1
             return
-        if not beside and total > self.runner:
-            self._second(total, distance, wide)
+        if not beside and rank > self.runner:
+            self._second(rank, total, distance, wide)
         self.last = 0
 
     def accepted(self, margin, flock):
         runs = self.narrow if flock else self.wide
-        return bool(not self.defect and self.best - self.runner >= margin and runs)
+        return bool(not self.defect and not self.tie and self.rank - self.runner >= 2 * margin and runs)
 
     def two_syncs(self):
         """Both pairs wide and one frame apart, as when a search window
@@ -151,6 +168,10 @@ class WindowMax:
         gap = abs(self.rdist - self.dist)
         return bool(not self.defect and self.wide and self.rwide
                     and FRAME - PAIR_TOL <= gap <= FRAME + PAIR_TOL)
+
+    def candidates(self):
+        """Distance and wide flag of the best pair and of the runner-up."""
+        return ((self.dist, self.wide), (self.rdist, self.rwide))
 
 
 class TimingLoop:
@@ -196,6 +217,7 @@ class TimingLoop:
         # Frequency detector
         self.pairs = PairTracker()
         self.window = WindowMax()
+        self.previous = None  # candidates of the last search window without a sync
         self.swords = 0
         self.refok = 0
         self.tsync = 0
@@ -277,19 +299,31 @@ class TimingLoop:
             if self.swords == SEARCH_WORDS:
                 closed = True
                 self.swords = 0
-                if window.accepted(f["sync_margin"], flock_before):
-                    self.accepted = (window.best, window.dist)
-                    self.refok = 1
-                    self.second = 0
-                    self.tsync = window.dist - FRAME
-                elif window.two_syncs():
+                later = None
+                winner = window.accepted(f["sync_margin"], flock_before)
+                follows = self._cross_window(winner)
+                if follows is None and winner:
+                    later = window.dist
+                elif follows is None and window.two_syncs():
                     # The margin fails on two syncs, and the later one
                     # becomes the reference
                     later = min(window.dist, window.rdist)
+                self.previous = None
+                if later is not None:
                     self.accepted = (window.best, later)
                     self.refok = 1
                     self.second = 0
                     self.tsync = later - FRAME
+                elif follows is not None:
+                    # A sync one frame after a sync of the last window
+                    # confirms at once, as a tracking window would.
+                    total, pos, span = follows
+                    self.accepted = (total, pos)
+                    self.refok = 1
+                    event = self._confirmed(pos + span, pos, span, 0)
+                    self._correction(event, pos)
+                else:
+                    self.previous = window.candidates()
         elif t > width + WINDOW_LAG:
             closed = True
             event = self._close(t, flock_before, plock_now)
@@ -306,6 +340,7 @@ class TimingLoop:
         elif not self.refok and defect:
             window.reset()
             self.swords = 0
+            self.previous = None
         elif not self.refok:
             self._enter(pair)
             self.swords += 1
@@ -325,10 +360,10 @@ class TimingLoop:
         error or None."""
         f = self.fields
         window = self.window
-        winner = window.accepted(f["sync_margin"], flock_before)
+        winner = window.accepted(self._track_margin(flock_before), flock_before)
         pos = window.dist
         span = t - pos
-        dev = window.best - SYNC_TOTAL - (span >> (7 + self.second))
+        dev = self._dev(window.best, span, self.second)
         event = None
         if winner:
             self.accepted = (window.best, pos)
@@ -343,10 +378,46 @@ class TimingLoop:
             self.second = 1
         else:
             self.refok = 0
+        self._correction(event, pos)
+        return event
+
+    def _track_margin(self, flock_before):
+        """Before frequency lock dev alone screens the winner of a tracking
+        window, because the margin loses syncs there that dev would pass."""
+        return self.fields["sync_margin"] if flock_before else 0
+
+    def _correction(self, event, pos):
+        """Reference correction of a fine event, due three words later."""
         if event is not None:
             self.adj = ((event * (pos + CORRECTION_LAG)) * EVENT_SCALE) >> 24
             self.adj_wait = ADJ_WAIT
-        return event
+
+    def _dev(self, total, span, frames_log2):
+        """Pair total against 18T at the sampling rate that span implies."""
+        return total - SYNC_TOTAL - (span >> (7 + frames_log2))
+
+    def _cross_window(self, winner):
+        """(total, distance, span) of the first candidate of this search
+        window that lies one frame after a candidate of the last one with a
+        total that fits the spacing, or None. The candidates of the last
+        window were stored SEARCH_SPAN earlier. An accepted winner is the
+        only candidate of its window."""
+        if self.previous is None:
+            return None
+        window = self.window
+        current = ((window.best, window.dist, window.wide), (window.rtotal, window.rdist, window.rwide))
+        for total, dist, wide in current[: 1 if winner else 2]:
+            if dist > FRAME:
+                # The next sync may already have passed, and the tracking
+                # window would close under the pending correction.
+                continue
+            for before, before_wide in self.previous:
+                span = before + SEARCH_SPAN - dist - FRAME
+                if not (wide and before_wide and abs(span) <= PAIR_TOL):
+                    continue
+                if abs(self._dev(total, span, 0)) <= self.fields["total_tol"]:
+                    return total, dist, span
+        return None
 
     def _frequency_loss(self):
         if self.flock and self.miss >= self.fields["miss_count"]:

@@ -7,6 +7,7 @@ module ag_tr_chk #(
     parameter int FRAC_BITS = 16,
     parameter int TIME_W = 16,
     parameter int TOTAL_W = 10,
+    parameter int RANK_W = 10,
     parameter int DIST_W = 15,
     parameter int WORDS_W = 10
 ) (
@@ -30,6 +31,7 @@ module ag_tr_chk #(
     input logic [INT_W-1:0] tr_intg_q,
     input logic tr_sync_miss,
     input logic [31:0] regs_lock_time,
+    input logic [31:0] regs_lock_cfg,
     input logic [3:0] tr_score_s3,
     input logic [7:0] tr_block_word,
     input logic signed [11:0] tr_block_sum,
@@ -55,10 +57,20 @@ module ag_tr_chk #(
     input logic tr_refok,
     input logic [WORDS_W-1:0] tr_swords,
     input logic [TOTAL_W-1:0] tr_best,
-    input logic [TOTAL_W-1:0] tr_runner,
+    input logic [RANK_W-1:0] tr_brank,
+    input logic [RANK_W-1:0] tr_runner,
+    input logic [TOTAL_W-1:0] tr_rtotal,
     input logic [DIST_W-1:0] tr_bdist,
     input logic tr_bwide,
+    input logic [DIST_W-1:0] tr_rdist,
+    input logic tr_rwide,
+    input logic tr_prev,
+    input logic [DIST_W-1:0] tr_prev_bdist,
+    input logic tr_prev_bwide,
+    input logic [DIST_W-1:0] tr_prev_rdist,
+    input logic tr_prev_rwide,
     input logic tr_bnarrow,
+    input logic tr_btie,
     input logic tr_wdef,
     input logic tr_search_close,
     input logic tr_track_close,
@@ -352,7 +364,7 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active) tr_refok |-> tr_swords == 0);
 
   ap_runner_below_best :
-  assert property (@(posedge clk) disable iff (!active) tr_runner <= tr_best);
+  assert property (@(posedge clk) disable iff (!active) tr_runner <= tr_brank);
 
   // A pair enters a tracking window only within its width, and the span of
   // the maximum does not change while the window is open.
@@ -373,13 +385,20 @@ module ag_tr_chk #(
 
   ap_accept_only_with_margin :
   assert property (@(posedge clk) disable iff (!active)
-      tr_winner |-> (tr_best - tr_runner) >= TOTAL_W'(margin) && (tr_bwide || tr_bnarrow));
+      tr_winner |-> (tr_brank - tr_runner) >= RANK_W'(2 * margin) && (tr_bwide || tr_bnarrow));
 
   ap_no_accept_in_defect :
   assert property (@(posedge clk) disable iff (!active) tr_winner |-> !tr_wdef);
 
+  ap_no_accept_on_a_tie :
+  assert property (@(posedge clk) disable iff (!active) tr_winner || tr_confirm |-> !tr_btie);
+
+  // Before frequency lock a tracking window confirms without the margin.
   ap_confirm_needs_winner :
-  assert property (@(posedge clk) disable iff (!active) tr_confirm |-> tr_winner && tr_track_close);
+  assert property (@(posedge clk) disable iff (!active)
+      tr_confirm |-> tr_track_close && !tr_wdef && (tr_freq_lock ? (tr_brank - tr_runner) >= RANK_W'(
+      2 * margin
+  ) && tr_bnarrow : tr_bwide));
 
   ap_defect_restarts_search :
   assert property (@(posedge clk) disable iff (!active)
@@ -391,6 +410,131 @@ module ag_tr_chk #(
   ap_reference_after_search_accept :
   assert property (@(posedge clk) disable iff (!active)
       sync_word && tr_search_close && tr_winner |=> tr_refok && tr_best == 0 && !tr_second);
+
+  // TWO SYNCS IN ONE SEARCH WINDOW, AND ACROSS TWO
+  // Both rules are taken again here from the window registers in eighths,
+  // with the ageing of the closing word, and checked on the next state.
+  localparam int FRAME = 15456;
+  localparam int PAIR_TOL = 1024;
+  localparam int SEARCH_SPAN = 512 * 32;
+
+  int   best_at;
+  int   runner_at;
+  int   sync_gap;
+  int   later_at;
+  int   total_tol;
+  int   fine_dead;
+  logic two_rule;
+  logic cross_bb;
+  logic cross_br;
+  logic cross_rb;
+  logic cross_rr;
+  logic cross_rule;
+  int   cross_at;
+  int   cross_span;
+  logic search_none;
+
+  function automatic int span_of(int earlier, int at);
+    return earlier + SEARCH_SPAN - at - FRAME;
+  endfunction
+
+  function automatic logic follows(int earlier, logic earlier_wide, int at, logic wide, int total,
+                                   int tol);
+    int gap;
+    int dev;
+    gap = span_of(earlier, at);
+    dev = total - 144 - (gap >>> 7);
+    return wide && earlier_wide && at <= FRAME && gap >= -PAIR_TOL && gap <= PAIR_TOL &&
+        dev >= -tol && dev <= tol;
+  endfunction
+
+  assign best_at = (int'(tr_bdist) + 32 > 32767) ? 32767 : int'(tr_bdist) + 32;
+  assign runner_at = (int'(tr_rdist) + 32 > 32767) ? 32767 : int'(tr_rdist) + 32;
+  assign sync_gap = (runner_at > best_at) ? runner_at - best_at : best_at - runner_at;
+  assign later_at = (runner_at < best_at) ? runner_at : best_at;
+  assign total_tol = int'(regs_lock_cfg[23:20]);
+  assign fine_dead = 4 * int'(regs_lock_cfg[31:28]);
+  assign two_rule = !tr_wdef && tr_bwide && tr_rwide && sync_gap >= FRAME - PAIR_TOL &&
+      sync_gap <= FRAME + PAIR_TOL;
+  assign cross_bb = follows(
+      int'(tr_prev_bdist), tr_prev_bwide, best_at, tr_bwide, int'(tr_best), total_tol
+  );
+  assign cross_br = follows(
+      int'(tr_prev_rdist), tr_prev_rwide, best_at, tr_bwide, int'(tr_best), total_tol
+  );
+  assign cross_rb = follows(
+      int'(tr_prev_bdist), tr_prev_bwide, runner_at, tr_rwide, int'(tr_rtotal), total_tol
+  );
+  assign cross_rr = follows(
+      int'(tr_prev_rdist), tr_prev_rwide, runner_at, tr_rwide, int'(tr_rtotal), total_tol
+  );
+  assign cross_rule = tr_prev && (cross_bb || cross_br || (!tr_winner && (cross_rb || cross_rr)));
+  assign cross_at = (cross_bb || cross_br) ? best_at : runner_at;
+  assign cross_span = cross_bb ? span_of(
+      int'(tr_prev_bdist), best_at
+  ) : cross_br ? span_of(
+      int'(tr_prev_rdist), best_at
+  ) : cross_rb ? span_of(
+      int'(tr_prev_bdist), runner_at
+  ) : span_of(
+      int'(tr_prev_rdist), runner_at
+  );
+  assign search_none = !tr_winner && !two_rule && !cross_rule;
+
+  // A sync one frame after a candidate of the last search window confirms
+  // at once, with a fine event from the spacing outside the dead zone.
+  ap_cross_window_confirms :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && cross_rule |=>
+      tr_refok && tr_freq_lock && tr_time == TIME_W'($past(
+      cross_at
+  ) - FRAME + 32) && tr_brank == 0 && !tr_prev && tr_miss == 0 && tr_event_s4 == ($past(
+      cross_span
+  ) > $past(
+      fine_dead
+  ) || $past(
+      cross_span
+  ) < -$past(
+      fine_dead
+  )));
+
+  ap_two_syncs_take_the_later :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && !tr_winner && !cross_rule && two_rule |=>
+      tr_refok && !tr_freq_lock && tr_time == TIME_W'($past(
+      later_at
+  ) - FRAME + 32) && tr_brank == 0 && !tr_prev);
+
+  ap_winner_without_cross_window :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && tr_winner && !cross_rule |=> tr_refok && !tr_freq_lock);
+
+  ap_search_without_sync_keeps_its_candidates :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && search_none && !tr_defect_s3 |=>
+      !tr_refok && tr_prev && tr_prev_bdist == DIST_W'($past(
+      best_at
+  )) && tr_prev_rdist == DIST_W'($past(
+      runner_at
+  )) && tr_prev_bwide == $past(
+      tr_bwide
+  ) && tr_prev_rwide == $past(
+      tr_rwide
+  ));
+
+  ap_search_without_sync_after_a_defect :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && search_none && tr_defect_s3 |=> !tr_refok && !tr_prev);
+
+  ap_defect_clears_the_candidates :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && !tr_refok && tr_defect_s3 |=> !tr_prev);
+
+  ap_candidates_only_while_searching :
+  assert property (@(posedge clk) disable iff (!active) tr_prev |-> !tr_refok);
+
+  ap_disable_clears_the_candidates :
+  assert property (@(posedge clk) disable iff (!active) disabled_q |-> !tr_prev);
 
   // The correction of a fine event falls three words later, inside an open window.
   ap_correction_in_open_window :
@@ -445,7 +589,22 @@ module ag_tr_chk #(
   // Two syncs in the search window, the later one taken without a winner
   cp_search_two_syncs :
   cover property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && !tr_winner ##1 tr_refok);
+      sync_word && tr_search_close && !tr_winner && !cross_rule && two_rule ##1 tr_refok);
+
+  cp_cross_window_winner :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && tr_winner && cross_rule);
+
+  cp_cross_window_best :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && !tr_winner && cross_rule && (cross_bb || cross_br));
+
+  cp_cross_window_runner :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && cross_rule && !cross_bb && !cross_br);
+
+  cp_search_candidates_kept :
+  cover property (@(posedge clk) disable iff (!active) $rose(tr_prev));
 
   cp_margin_refused :
   cover property (@(posedge clk) disable iff (!active)

@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
-from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score
+from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -152,20 +152,54 @@ def _pair(total, dist=50, neighbour=0):
     return (total, dist, total // 2, total - total // 2, neighbour)
 
 
+def _runs(first, second, dist=50, neighbour=0):
+    return (first + second, dist, first, second, neighbour)
+
+
+def test_rank_is_twice_the_total_less_the_imbalance():
+    assert pair_rank(_runs(72, 72)) == 288
+    assert pair_rank(_runs(75, 67)) == pair_rank(_runs(67, 75)) == 276
+    assert pair_rank(_runs(64, 80)) == 272  # a merged run beside an 8T run
+    assert pair_rank(_pair(137)) == 273
+
+
 def test_runner_up_skips_the_neighbours_of_the_maximum():
     window = WindowMax()
     window.enter(_pair(120), 1, 0)
     window.enter(_pair(100), 1, 0)
     window.enter(_pair(137, neighbour=1), 1, 0)  # 8T-9T before the sync
-    assert (window.best, window.runner, window.last) == (137, 120, 1)
+    assert (window.best, window.rank, window.runner, window.last) == (137, 273, 240, 1)
     window.enter(_pair(145, dist=70, neighbour=1), 1, 1)  # the sync
-    assert (window.best, window.runner, window.dist, window.narrow) == (145, 120, 70, 1)
+    assert (window.best, window.runner, window.dist, window.narrow) == (145, 240, 70, 1)
     window.enter(_pair(138, neighbour=1), 1, 0)  # 9T-8T after it
-    assert (window.best, window.runner, window.last) == (145, 120, 0)
+    assert (window.best, window.runner, window.last) == (145, 240, 0)
     window.enter(_pair(128, neighbour=1), 1, 0)  # shares no run with the sync
-    assert window.runner == 128
+    assert window.runner == 256
     window.enter(_pair(150), 1, 0)  # independent and longer: the sync is runner-up
-    assert (window.best, window.runner) == (150, 145)
+    assert (window.best, window.runner) == (150, 289)
+
+
+def test_balanced_sync_outranks_a_longer_pair_with_a_merged_run():
+    window = WindowMax()
+    window.enter(_runs(64, 80, dist=900), 1, 0)
+    window.enter(_runs(75, 67, dist=300), 1, 0)
+    assert (window.best, window.rank, window.dist, window.runner) == (142, 276, 300, 272)
+    neighbour = WindowMax()
+    neighbour.enter(_runs(72, 72, dist=300, neighbour=1), 1, 1)
+    neighbour.enter(_runs(72, 64, dist=230, neighbour=1), 1, 0)  # 9T-8T reads 136
+    assert (neighbour.best, neighbour.dist, neighbour.runner) == (144, 300, 0)
+    # A tie between neighbours (runs of 8T, 9T, 9T read 70, 76, 70) keeps
+    # the later pair and gives no winner, even without a margin
+    tie = WindowMax()
+    tie.enter(_runs(70, 76, dist=400, neighbour=1), 1, 0)
+    tie.enter(_runs(76, 70, dist=330, neighbour=1), 1, 1)
+    assert (tie.dist, tie.narrow, tie.runner, tie.tie) == (330, 1, 0, 1)
+    assert not tie.accepted(0, 0) and not tie.accepted(0, 1)
+    tie.enter(_runs(70, 60, dist=260, neighbour=1), 1, 0)
+    assert (tie.dist, tie.tie) == (330, 1)
+    tie.enter(_runs(72, 72, dist=100), 1, 1)  # a new maximum clears it
+    assert (tie.dist, tie.tie, tie.runner) == (100, 0, 286)
+    assert tie.accepted(0, 0)
 
 
 def test_acceptance_needs_the_margin_the_runs_and_no_defect():
@@ -179,7 +213,13 @@ def test_acceptance_needs_the_margin_the_runs_and_no_defect():
     tie = WindowMax()
     tie.enter(_pair(140), 1, 1)
     tie.enter(_pair(140), 1, 1)
-    assert tie.runner == 140 and not tie.accepted(1, 1)
+    assert tie.runner == 280 and not tie.accepted(1, 1)
+    # A lead of 15 sixteenths is below a margin of 8 eighths
+    odd = WindowMax()
+    odd.enter(_runs(72, 72), 1, 0)
+    odd.enter(_runs(68, 68), 1, 0)
+    odd.enter(_runs(69, 68), 1, 0)
+    assert odd.rank - odd.runner == 15 and not odd.accepted(8, 0) and odd.accepted(7, 0)
 
 
 def test_eligible_wide_and_narrow_pairs():
@@ -196,8 +236,9 @@ def _fill(loop, total, dist, runner=0):
     window = loop.window
     window.reset()
     window.best = total
+    window.rank = 2 * total
     window.dist = dist
-    window.runner = runner
+    window.runner = 2 * runner
     window.wide = window.narrow = 1
 
 
@@ -258,6 +299,7 @@ def test_search_window_without_a_clear_winner_starts_again():
     assert loop.refok == 0 and loop.accepted is None
     # The pair of the closing word opens the next window
     assert (loop.swords, loop.window.best, loop.window.runner) == (1, 150, 0)
+    assert loop.previous == ((82, 1), (82, 1))
 
 
 def test_runner_up_keeps_its_distance_and_runs():
@@ -265,9 +307,9 @@ def test_runner_up_keeps_its_distance_and_runs():
     window.enter(_pair(140, dist=300), 1, 1)
     window.age()
     window.enter(_pair(142, dist=100), 1, 0)
-    assert (window.runner, window.rdist, window.rwide) == (140, 332, 1)
+    assert (window.runner, window.rdist, window.rwide) == (280, 332, 1)
     window.enter(_pair(141, dist=60), 0, 0)
-    assert (window.runner, window.rdist, window.rwide) == (141, 60, 0)
+    assert (window.runner, window.rdist, window.rwide) == (281, 60, 0)
     window.enter(_pair(141, dist=20), 1, 0)  # a tie keeps the first
     assert window.rdist == 60
 
@@ -322,6 +364,167 @@ def test_defect_restarts_the_search_window():
     assert (loop.swords, loop.window.best) == (0, 0)
 
 
+# CROSS-WINDOW RULE
+def _close_search(loop, entries, defect=0):
+    """Fills the search window with (pair, wide) entries and closes it.
+    Returns the fine event error of the close, or None."""
+    loop.window.reset()
+    for pair, wide in entries:
+        loop.window.enter(pair, wide, 0)
+    loop.swords = 512
+    return loop._sync_timing(None, defect, 0, 0)
+
+
+def _lost_window(loop, sync_dist=1964, rival_dist=11603):
+    """The first search window of channel seed 1708 at +4%: an 8T-8T pair
+    two sixteenths behind the sync."""
+    _close_search(loop, [(_runs(69, 66, sync_dist), 1), (_runs(66, 67, rival_dist), 1)])
+    assert loop.refok == 0
+    assert loop.previous == ((sync_dist + 32, 1), (rival_dist + 32, 1))
+
+
+def test_cross_window_confirms_the_sync_one_frame_after_the_last_window():
+    loop = TimingLoop()
+    _lost_window(loop)
+    # Second window: a merged pair of 144 and the sync of 142 by rank. The
+    # spacing of 14862 is 594 short of a frame, and dev = 142 - 144 + 5.
+    event = _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)])
+    assert (loop.refok, loop.flock, loop.second, loop.swords, loop.previous) == (1, 1, 0, 0, None)
+    assert loop.accepted == (142, 3518) and loop.tsync == 3518 - 15456
+    assert event == -594
+    assert (loop.adj, loop.adj_wait) == (((-594 * (3518 + 604)) * 1085) >> 24, 3)
+
+
+@pytest.mark.parametrize("gap, taken", [(15456 - 1024, 1), (15456 + 1024, 1), (15456 - 1025, 0),
+                                        (15456 + 1025, 0)])
+def test_cross_window_gap_limits(gap, taken):
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=1964, rival_dist=6000)
+    dist = 1996 + 512 * 32 - gap
+    _close_search(loop, [(_runs(72, 72, dist - 32), 1), (_runs(71, 72, 15000), 1)])
+    assert (loop.refok, loop.flock) == (taken, taken)
+    if taken:
+        assert loop.tsync == dist - 15456
+
+
+def test_cross_window_needs_a_total_that_fits_the_spacing():
+    # An 8T-8T pair at +4% one frame after the stored sync: dev = 124 - 144 + 5
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(66, 58, 3486), 1), (_runs(66, 60, 9000), 1)])
+    assert loop.refok == 0 and loop.previous == ((9032, 1), (3518, 1))
+    # dev at the limits of TOTAL_TOL = 8, with a runner-up within the margin
+    for total, taken in ((131, 1), (130, 0), (147, 1), (148, 0)):
+        rival = total - 3
+        loop = TimingLoop()
+        _lost_window(loop)
+        _close_search(loop, [(_runs(total // 2, total - total // 2, 3486), 1),
+                             (_runs(rival // 2, rival - rival // 2, 9000), 1)])
+        assert loop.refok == taken, total
+
+
+def test_cross_window_order_of_the_candidates():
+    # The runner-up of this window matches the best of the last, and the
+    # best of this window the runner-up of the last: the best is taken.
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=1964, rival_dist=11000)
+    best = 11032 + 16384 - 15456 - 32
+    runner = 1996 + 16384 - 15456 - 32
+    _close_search(loop, [(_runs(70, 70, best), 1), (_runs(69, 68, runner), 1)])
+    assert loop.refok == 1 and loop.tsync == best + 32 - 15456
+    # Only the runner-up matches
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=1964, rival_dist=11000)
+    _close_search(loop, [(_runs(70, 70, 6000), 1), (_runs(69, 68, runner), 1)])
+    assert loop.refok == 1 and loop.tsync == runner + 32 - 15456
+
+
+def test_cross_window_skips_a_candidate_more_than_a_frame_back():
+    # A sync at the start of the window, 15488 back: the next one may have
+    # passed. The stored candidate lies one frame before it.
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=14496, rival_dist=6000)
+    _close_search(loop, [(_runs(72, 72, 15456), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+    loop = TimingLoop()
+    _lost_window(loop, sync_dist=14496, rival_dist=6000)
+    _close_search(loop, [(_runs(72, 72, 15424), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 1 and loop.tsync == 0
+
+
+def test_cross_window_needs_wide_pairs_on_both_sides():
+    dist = 1996 + 16384 - 15456 - 32
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(72, 72, dist), 0), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0 and loop.previous == ((dist + 32, 0), (9032, 1))
+    loop = TimingLoop()
+    _close_search(loop, [(_runs(69, 66, 1964), 0), (_runs(66, 67, 11603), 1)])
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+
+
+def test_cross_window_needs_two_windows_in_a_row():
+    dist = 1996 + 16384 - 15456 - 32
+    loop = TimingLoop()
+    assert loop.previous is None
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+    # A defect word restarts the search, and the next close is not one
+    # window after the last.
+    loop = TimingLoop()
+    _lost_window(loop)
+    loop.swords = 100
+    loop._sync_timing(None, 1, 0, 0)
+    assert loop.previous is None and loop.swords == 0
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(71, 72, 9000), 1)])
+    assert loop.refok == 0
+    # A closing word with a defect also clears the candidates it stored
+    loop = TimingLoop()
+    _close_search(loop, [(_runs(69, 66, 1964), 1), (_runs(66, 67, 11603), 1)], defect=1)
+    assert loop.refok == 0 and loop.previous is None
+    # A disable or reset clears them
+    loop = TimingLoop()
+    _lost_window(loop)
+    loop.reset()
+    assert loop.previous is None
+
+
+def test_lost_window_with_the_pair_beside_the_sync():
+    # The window ends between the two 9T runs and holds the 8T-9T pair,
+    # which ties with an 8T-8T pair by rank. The sync of the next window lies
+    # one frame and 9T after it and confirms, with the 9T in its fine event.
+    loop = TimingLoop()
+    _close_search(loop, [(_runs(64, 72, 2000), 1), (_runs(66, 66, 9000), 1)])
+    assert loop.refok == 0 and loop.previous == ((2032, 1), (9032, 1))
+    dist = 2032 + 16384 - (15456 + 72)
+    event = _close_search(loop, [(_runs(72, 72, dist - 32), 1), (_runs(70, 71, 12000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist - 15456, 72)
+
+
+def test_order_of_winner_cross_window_and_two_syncs():
+    dist = 1996 + 16384 - 15456 - 32
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(76, 76, 9000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync) == (1, 0, 9032 - 15456)  # the winner by rank
+    # A winner one frame after a stored candidate confirms
+    loop = TimingLoop()
+    _lost_window(loop)
+    event = _close_search(loop, [(_runs(76, 75, dist), 1), (_runs(70, 70, 9000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist + 32 - 15456, None)
+    # The sync one frame after the stored one, and a wide data pair one frame
+    # before it that would pass as a second sync
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist + 15000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync) == (1, 1, dist + 32 - 15456)
+    # Without stored candidates the same window holds two syncs
+    loop = TimingLoop()
+    _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist + 15000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync) == (1, 0, dist + 32 - 15456)
+
+
 def test_tracking_window_takes_pairs_within_its_width_only():
     loop = _referenced()
     _advance(loop, 482 - 36)  # t = 100 - 32 * 36 = -1052 at the next word
@@ -373,6 +576,19 @@ def test_fine_event_and_reference_correction():
     _advance(negative, 482)
     assert _sync(negative, (143, 300)) == -200
     assert negative.adj == -12
+
+
+def test_tracking_window_needs_the_margin_only_in_frequency_lock():
+    # Before frequency lock a lead of 7 eighths confirms when dev passes
+    loop = _referenced()
+    _advance(loop, 482)
+    assert _sync(loop, (144, 100, 137)) is None
+    assert (loop.flock, loop.second, loop.tsync) == (1, 0, 100 - 15456)
+    # In frequency lock the same window gives no sync
+    loop.window.reset()
+    _advance(loop, 482)
+    assert _sync(loop, (144, 100, 137)) is None
+    assert (loop.flock, loop.miss, loop.flywheel) == (1, 1, 1)
 
 
 def test_dev_failure_is_no_winner_and_the_second_window_follows():
