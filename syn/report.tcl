@@ -2,7 +2,6 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_synth.sdc
 
 set corner WC
-set cell_budget 65000
 set acs_pattern *vit_metric_q*
 set summary_file $::env(REPORTS_DIR)/synth_summary.txt
 set paths_file $::env(REPORTS_DIR)/synth_paths.txt
@@ -155,7 +154,7 @@ foreach unit $unit_order {
 }
 puts $out [format "%-16s %8d %8s %10.1f" total $total_cells "" $total_area]
 puts $out ""
-puts $out "cell budget $cell_budget, used $total_cells"
+puts $out "cells $total_cells"
 foreach clock [all_clocks] {
   puts $out "clock [get_name $clock] period [format %.1f [get_property $clock period]] ps"
 }
