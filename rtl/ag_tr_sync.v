@@ -65,6 +65,9 @@ module ag_tr_sync (
   localparam signed [TIME_W-1:0] WINDOW_TWO = 16'sd2048;  // sync sought at two frames
   localparam signed [TIME_W-1:0] WINDOW_LAG = 16'sd128;  // a pair ends this far after its point
   localparam signed [DEV_W-1:0] SYNC_TOTAL = 12'sd144;  // 18T in eighths
+  localparam integer RATE_W = TIME_W + 10;  // eighths times 611, 2^16 * 144 / 15456 rounded
+  localparam [RATE_W-1:0] RATE_WORD = 26'd19552;  // 32 * 611
+  localparam [RATE_W-1:0] RATE_MAX = 26'd20020637;  // 32767 * 611
   localparam [LAGGED_W-1:0] CORRECTION_LAG = 27'd604;  // fine event to the sampling, eighths
   localparam [LAGGED_W-1:0] EVENT_SCALE = 27'd1085;  // 2^24 / 15456, rounded
   localparam [WAIT_W-1:0] ADJ_WAIT = 2'd3;
@@ -144,6 +147,10 @@ module ag_tr_sync (
   reg                       tr_prev_bwide_q;
   reg        [  DIST_W-1:0] tr_prev_rdist_q;
   reg                       tr_prev_rwide_q;
+
+  // SCALED TIMES FOR DEV
+  reg        [  RATE_W-1:0] tr_rtime_q;  // t of the next word plus one word, times 611
+  reg        [  RATE_W-1:0] tr_rpos_q;  // aged distance of the best pair, times 611
 
   // REFERENCE CORRECTION
   reg signed [  SPAN_W-1:0] tr_adj_err_q;
@@ -287,7 +294,11 @@ module ag_tr_sync (
 
   // SPACING AND LENGTH CHECK, over one frame or two
   // A winner of a tracking window lies within 2048 of t, so the span fits.
+  // dev takes the span times 611 from the scaled registers, which hold t and
+  // the winner one word ahead. That holds at a close, because the word
+  // before it neither closes a window nor corrects the reference.
   wire signed [TIME_W-1:0] tr_span;
+  wire        [RATE_W-1:0] tr_span_scaled;
   wire signed [ DEV_W-1:0] tr_span_rate;
   wire signed [ DEV_W-1:0] tr_dev;
   wire        [TIME_W-1:0] tr_span_mag;
@@ -298,8 +309,10 @@ module ag_tr_sync (
   wire                     tr_search_confirm;
 
   assign tr_span = tr_time_q - tr_pos;
-  assign tr_span_rate = tr_second_q ? {{4{tr_span[TIME_W-1]}}, tr_span[TIME_W-1:8]}
-      : {{3{tr_span[TIME_W-1]}}, tr_span[TIME_W-1:7]};
+  assign tr_span_scaled = tr_rtime_q - tr_rpos_q;
+  assign tr_span_rate = tr_second_q ?
+      {{3{tr_span_scaled[RATE_W-1]}}, tr_span_scaled[RATE_W-1:17]}
+      : {{2{tr_span_scaled[RATE_W-1]}}, tr_span_scaled[RATE_W-1:16]};
   assign tr_dev = $signed({2'b00, tr_best_q}) - SYNC_TOTAL - tr_span_rate;
   assign tr_span_mag = tr_span[TIME_W-1] ? -tr_span : tr_span;
   assign tr_dev_mag = tr_dev[DEV_W-1] ? -tr_dev : tr_dev;
@@ -599,6 +612,29 @@ module ag_tr_sync (
     end
   end
 
+  // SCALED TIMES
+  // The constant multiply by 611 is shift-adds from registers, off the close path.
+  function automatic [RATE_W-1:0] rate_scaled;
+    input [RATE_W-1:0] value;
+    begin
+      rate_scaled = ((value << 9) + (value << 6)) + ((value << 5) + (value << 1)) + value;
+    end
+  endfunction
+
+  wire              tr_take_pair;
+  wire [RATE_W-1:0] tr_rtime_next;
+  wire [RATE_W-1:0] tr_rpair;
+  wire [RATE_W-1:0] tr_rpos_next;
+
+  assign tr_take_pair = tr_enter && tr_greater;
+  assign tr_rtime_next = rate_scaled(
+      {{(RATE_W - TIME_W) {tr_time_q[TIME_W-1]}}, tr_time_q}
+  ) + RATE_WORD;
+  assign tr_rpair = rate_scaled({{(RATE_W - PDIST_W) {1'b0}}, tr_pair_dist_s3}) + RATE_WORD;
+  assign tr_rpos_next = tr_search_take ? RATE_WORD : tr_take_pair ? tr_rpair
+      : tr_fresh ? RATE_WORD : (tr_dist_aged > DIST_MAX - DIST_STEP) ? RATE_MAX
+      : tr_rpos_q + RATE_WORD;
+
   // SEARCH WINDOW LENGTH
   wire [WORDS_W-1:0] tr_swords_next;
 
@@ -650,6 +686,8 @@ module ag_tr_sync (
       tr_prev_bwide_q <= 1'b0;
       tr_prev_rdist_q <= {DIST_W{1'b0}};
       tr_prev_rwide_q <= 1'b0;
+      tr_rtime_q      <= {RATE_W{1'b0}};
+      tr_rpos_q       <= RATE_WORD;
     end else if (!regs_enable) begin
       tr_refok_q      <= 1'b0;
       tr_swords_q     <= {WORDS_W{1'b0}};
@@ -686,6 +724,8 @@ module ag_tr_sync (
       tr_prev_bwide_q <= 1'b0;
       tr_prev_rdist_q <= {DIST_W{1'b0}};
       tr_prev_rwide_q <= 1'b0;
+      tr_rtime_q      <= {RATE_W{1'b0}};
+      tr_rpos_q       <= RATE_WORD;
     end else if (tr_valid_s3) begin
       tr_refok_q      <= tr_refok_next;
       tr_swords_q     <= tr_swords_next;
@@ -703,6 +743,8 @@ module ag_tr_sync (
       tr_event_err_s4 <= tr_err[SPAN_W-1:0];
       tr_freq_lost_s4 <= tr_freq_lock && !tr_flock_next;
       tr_adj_wait_q   <= tr_adj_wait_next;
+      tr_rtime_q      <= tr_rtime_next;
+      tr_rpos_q       <= tr_rpos_next;
 
       // A reference taken by a search window starts the tracking window empty.
       if (tr_search_take) begin

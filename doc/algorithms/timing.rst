@@ -373,8 +373,9 @@ one (distance *p*, wide flag *u*) when
    w = 1  and  u = 1  and  c <= 15456  and  |span| <= 1024  and
    |v - 144 - (span >> 7)| <= TOTAL_TOL
 
-The test on the total is ``dev`` of a tracking window, and it keeps out an
-8T-8T pair, which reads about 15 eighths short at the rate of its spacing.
+The test on the total is ``dev`` of a tracking window with the slope
+1/128 in place of 611/65536, which differs by less than two eighths over
+the band of 1024, and it keeps out an 8T-8T pair, which reads about 15 eighths short at the rate of its spacing.
 A candidate more than a frame back is left out, because the sync after it
 may already have passed and its tracking window would close while the
 correction of the fine event is still due.
@@ -486,12 +487,16 @@ tracking window.
 
    .. code-block:: text
 
-      dev = best - 144 - (span >> (7 + second))
+      dev = best - 144 - ((span * 611) >> (16 + second))
 
    the sync is *confirmed* when the winner is accepted and ``|dev| <=
    TOTAL_TOL``. ``dev`` compares the pair total with 18T at the sampling
-   rate that ``span`` implies (144/15456 is close to 1/128). The window
-   resets after the rules below.
+   rate that ``span`` implies, and 611/65536 is 144/15456 rounded. With
+   1/128 a sync at -4% read one eighth high for each 128 eighths of span
+   (a total of 158 at a span of 644 gave 9 instead of 8). The RTL keeps t
+   and the winner's distance times 611 in registers one word ahead, so the
+   multiply stays off the path of the close. The window resets after the
+   rules below.
 
    - Confirmed: ``miss = 0``, and then one of the following.
 

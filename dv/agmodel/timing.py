@@ -15,6 +15,7 @@ DIST_MAX = 32767
 CORRECTION_LAG = 604  # eighths from a fine event to its effect on the sampling
 ADJ_WAIT = 3  # words from a fine event to its reference correction
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
+RATE_SCALE = 611  # 2^16 * 144 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
 SCORE_LOG2_MIN = 7
@@ -363,7 +364,7 @@ class TimingLoop:
         winner = window.accepted(self._track_margin(flock_before), flock_before)
         pos = window.dist
         span = t - pos
-        dev = self._dev(window.best, span, self.second)
+        dev = window.best - SYNC_TOTAL - ((span * RATE_SCALE) >> (16 + self.second))
         event = None
         if winner:
             self.accepted = (window.best, pos)
@@ -393,7 +394,8 @@ class TimingLoop:
             self.adj_wait = ADJ_WAIT
 
     def _dev(self, total, span, frames_log2):
-        """Pair total against 18T at the sampling rate that span implies."""
+        """Pair total against 18T at the sampling rate that a cross-window
+        span implies, with 1/128 for 144/15456."""
         return total - SYNC_TOTAL - (span >> (7 + frames_log2))
 
     def _cross_window(self, winner):

@@ -393,6 +393,16 @@ module ag_tr_chk #(
   ap_no_accept_on_a_tie :
   assert property (@(posedge clk) disable iff (!active) tr_winner || tr_confirm |-> !tr_btie);
 
+  // dev of a tracking window, 611 being 2^16 * 144 / 15456 rounded
+  int track_dev;
+
+  assign track_dev = int'(tr_best) - 144 - ((int'(span) * 611) >>> (tr_second ? 17 : 16));
+
+  ap_confirm_within_dev :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_confirm |-> track_dev >= -int'(regs_lock_cfg[23:20]) &&
+      track_dev <= int'(regs_lock_cfg[23:20]));
+
   // Before frequency lock a tracking window confirms without the margin.
   ap_confirm_needs_winner :
   assert property (@(posedge clk) disable iff (!active)

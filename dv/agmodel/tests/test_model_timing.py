@@ -561,7 +561,7 @@ def test_spacing_of_one_frame_confirms_without_event():
 def test_fine_event_and_reference_correction():
     loop = _referenced(350)
     _advance(loop, 482)
-    # span = 350 - 100 = 250, dev = 145 - 144 - (250 >> 7) = 0
+    # span = 350 - 100 = 250, dev = 145 - 144 - ((250 * 611) >> 16) = -1
     assert _sync(loop, (145, 100)) == 250
     assert loop.adj == (250 * (100 + 604) * 1085) >> 24 == 11
     assert (loop.flock, loop.plock, loop.adj_wait) == (1, 0, 3)
@@ -576,6 +576,27 @@ def test_fine_event_and_reference_correction():
     _advance(negative, 482)
     assert _sync(negative, (143, 300)) == -200
     assert negative.adj == -12
+
+
+def test_dev_scales_the_span_by_the_sync_share_of_a_frame():
+    # At -4% a frame spans 16,100 eighths and the sync totals 150, not 144
+    loop = _referenced(744)
+    _advance(loop, 482)
+    assert _sync(loop, (158, 100)) == 644  # dev = 158 - 144 - 6 = 8
+    assert loop.flock == 1
+
+    over = _referenced(744)
+    _advance(over, 482)
+    assert _sync(over, (159, 100)) is None  # dev = 9
+    assert (over.flock, over.second) == (0, 1)
+
+    # At +4% a span of -618 gives -6, so 146 passes and 147 does not
+    fast = _referenced()
+    _advance(fast, 482)
+    assert _sync(fast, (147, 718)) is None
+    fast_ok = _referenced()
+    _advance(fast_ok, 482)
+    assert _sync(fast_ok, (146, 718)) == -618
 
 
 def test_tracking_window_needs_the_margin_only_in_frequency_lock():
@@ -605,7 +626,7 @@ def test_second_window_is_twice_as_wide_and_then_drops_the_reference():
     _sync(loop, (160, 100))  # no confirmation
     assert loop.second == 1
     _advance(loop, 482 + 20)  # t = 740, two frames after the reference
-    # span 496 over two frames, dev = 146 - 144 - (496 >> 8) = 1, err = 248
+    # span 496 over two frames, dev = 146 - 144 - ((496 * 611) >> 17) = 0, err = 248
     assert _sync(loop, (146, 244)) == 248
     assert loop.adj == 13
     assert (loop.flock, loop.second) == (1, 0)

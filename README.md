@@ -147,7 +147,6 @@ no wire load. The layout figures are per unit, from `make pnr`.
 Failing tests stay in the suite. The tests listed here by name do not fail
 the build, and the test runner reads this list.
 
-- `test-lock_1600` Lock within 8,000 bits is missed in 1 of 40 runs (seed 305 at -4%, 552 beats without lock after bit 8,000 and 75 bit slips after lock). The model locks this channel at 4,442 bits with the enable at any edge from 26 to 50, so the cause is not found yet.
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). In the model seed 409 locks at 8,384 to 8,894 bits for most enable edges: every sync is found, but the first fine event leaves an error of 133 eighths per frame and two more events follow.
 - `test-lock_800` Seed 502 at +4% shows 3 bit slips after lock (1 of 40 runs). The cause is not analysed yet.
 - `test-va_lock_lost_sync` With the second sync wiped out, 1 of 20 runs is not locked at bit 8,000 (seed 5505 at -4%, start bit 947, 1,259 bits without lock after it). The cause is not analysed yet.
