@@ -444,13 +444,9 @@ module ag_tr_sync (
       end else begin
         tr_time_next = tr_time_held;
         tr_frac_next = tr_move[FRAC_W-1:0];
-        // Bad syncs count up and down, and good ones only up
-        if (tr_in_tol) begin
-          tr_good_next = tr_good_inc;
-          tr_bad_next  = tr_bad_dec;
-        end else begin
-          tr_bad_next = tr_bad_inc;
-        end
+        // Bad syncs count up and down, and the gear counts every frame
+        tr_good_next = tr_good_inc;
+        tr_bad_next  = tr_in_tol ? tr_bad_dec : tr_bad_inc;
 
         // Slip, the reference moves to this sync and the frequency is kept
         if (tr_slip) begin
@@ -462,6 +458,9 @@ module ag_tr_sync (
       if (tr_freq_lock) begin
         tr_time_next = tr_time_on;
         tr_miss_next = (tr_miss_q == COUNT_MAX) ? COUNT_MAX : tr_miss_q + 4'd1;
+        // A frame without a sync in held phase lock still moves the gear on,
+        // since the acquisition gains slip the loop at 0.8 Gbit/s.
+        if (tr_plock_block && tr_held_q) tr_good_next = tr_good_inc;
       end else if (!tr_second_q) begin
         tr_time_next   = tr_time_on;
         tr_second_next = 1'b1;

@@ -512,14 +512,15 @@ tracking window.
        15456`` and ``plock = 0``.
      - ``P = 1`` and ``held = 1``: with ``s = clampw(span, -PHASE_TOL,
        PHASE_TOL)`` and ``m = frac + s``, ``tsync = t - 15456 - (m >> 3)``
-       and ``frac = m - 8*(m >> 3)``. If ``|span| <= PHASE_TOL`` then
-       ``good = min(good + 1, 15)`` and ``bad = max(bad - 1, 0)``.
+       and ``frac = m - 8*(m >> 3)``, and ``good = min(good + 1, 15)``.
+       If ``|span| <= PHASE_TOL`` then ``bad = max(bad - 1, 0)``.
        Otherwise ``bad = min(bad + 1, 15)``, and if ``bad >=
        max(UNLOCK_COUNT, 1)`` a slip is reported: ``plock = 0`` and
        ``tsync = bdist - 15456``.
 
    - Not confirmed, ``F = 1``: a flywheel reference one frame on, ``tsync
-     = t - 15456``, and ``miss = min(miss + 1, 15)``.
+     = t - 15456``, and ``miss = min(miss + 1, 15)``. With ``P = 1`` and
+     ``held = 1`` also ``good = min(good + 1, 15)``.
    - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
      second frame, ``tsync = t - 15456``, ``second = 1``.
    - Not confirmed, ``F = 0``, ``second = 1``: the reference is dropped,
@@ -782,7 +783,12 @@ for two frames, until the second good sync in phase lock, while the
 acquisition integrator pulls that error in with a time constant near one
 frame. The middle gear then runs at twice the tracking gains up to the
 sixth good sync, so the integrator takes the last codes before the narrow
-tracking loop does. The middle gear holds about 5 codes of frequency error
+tracking loop does. ``good`` counts every tracking window of held phase
+lock, with or without a sync inside PHASE_TOL, because the gears must
+follow the frames of phase lock. When it counted good syncs only, missed
+and bad syncs after phase lock at 0.8 Gbit/s (channel seed 502 at +4%)
+kept the acquisition gains on, which left 10% to 17% of *T* RMS of
+timing error, and the loop slipped bits. The middle gear holds about 5 codes of frequency error
 at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
 neither may take over straight after the fine event. No gear change moves
 integrator state.

@@ -374,6 +374,8 @@ class TimingLoop:
             self.tsync = t - FRAME
             self.miss = min(self.miss + 1, 15)
             self.flywheel = 1
+            if plock_now and self.held:
+                self._frame_in_lock()
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1
@@ -487,6 +489,13 @@ class TimingLoop:
             # Slip: the reference moves to this sync and the loop keeps its frequency
             self.plock = 0
             self.tsync = pos - FRAME
+        else:
+            self._frame_in_lock()
+
+    def _frame_in_lock(self):
+        """A tracking window without a good sync in held phase lock still
+        moves the gear on, because the gains follow frames in phase lock."""
+        self.good = min(self.good + 1, 15)
 
     def _phase_score(self, score, defect, flock_before):
         """Score block of the word, before the sync timing."""

@@ -403,6 +403,14 @@ module ag_tr_chk #(
       tr_confirm |-> track_dev >= -int'(regs_lock_cfg[23:20]) &&
       track_dev <= int'(regs_lock_cfg[23:20]));
 
+  // Every tracking window that keeps held phase lock moves the gear on.
+  ap_gear_follows_frames :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && tr_held && tr_good != 4'd15 |=>
+      !tr_phase_lock || tr_good == $past(
+      tr_good
+  ) + 4'd1);
+
   // Before frequency lock a tracking window confirms without the margin.
   ap_confirm_needs_winner :
   assert property (@(posedge clk) disable iff (!active)

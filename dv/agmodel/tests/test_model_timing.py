@@ -723,7 +723,7 @@ def test_span_beyond_phase_tol_is_clipped_and_counted_bad():
     _advance(loop, 482)
     # t = 80, span 10 is clipped to PHASE_TOL = 4: m = 4, no move, frac 4
     _sync(loop, (144, 70))
-    assert (loop.bad, loop.good, loop.frac, loop.plock) == (1, 1, 4, 1)
+    assert (loop.bad, loop.good, loop.frac, loop.plock) == (1, 2, 4, 1)
     assert loop.tsync == 80 - 15456
 
 
@@ -745,10 +745,29 @@ def test_slip_clears_phase_lock_after_unlock_count_bad_syncs():
 def test_outlier_between_good_syncs_keeps_phase_lock():
     loop = _phase_locked(100)
     # dev of a 9T shift: 138 - 144 - (72 >> 7) = -6
-    for span, bad, good in ((0, 0, 2), (72, 1, 2), (0, 0, 3), (70, 1, 3), (-72, 2, 3), (1, 1, 4)):
+    for span, bad, good in ((0, 0, 2), (72, 1, 3), (0, 0, 4), (70, 1, 5), (-72, 2, 6), (1, 1, 7)):
         _advance(loop, 482)
         _sync(loop, (144 if abs(span) < 40 else 138, loop.tsync + 32 - span))
         assert (loop.plock, loop.bad, loop.good) == (1, bad, good)
+
+
+def test_gear_follows_frames_in_held_phase_lock():
+    loop = _phase_locked(100)
+    # Reference at 80: the window without a sync closes after 517 words
+    _advance(loop, 517)
+    assert (loop.miss, loop.plock, loop.good) == (1, 1, 2)
+    _advance(loop, 483)
+    assert (loop.miss, loop.plock, loop.good) == (2, 1, 3)
+
+    # A slip clears the count instead
+    slipped = _phase_locked(100)
+    for span, good in ((72, 2), (70, 3)):
+        _advance(slipped, 482)
+        _sync(slipped, (138, slipped.tsync + 32 - span))
+        assert (slipped.plock, slipped.good) == (1, good)
+    _advance(slipped, 482)
+    _sync(slipped, (138, slipped.tsync + 32 - 72))
+    assert (slipped.plock, slipped.good, slipped.bad) == (0, 0, 0)
 
 
 def test_bad_counts_down_on_a_sync_inside_phase_tol():
