@@ -464,6 +464,11 @@ module ag_tr_sync (
       end else if (!tr_second_q) begin
         tr_time_next   = tr_time_on;
         tr_second_next = 1'b1;
+      end else if (tr_track_winner) begin
+        // A clear winner that fails dev over two frames becomes the
+        // reference, which saves the frames of a new search window.
+        tr_time_next   = tr_time_ref;
+        tr_second_next = 1'b0;
       end else begin
         tr_refok_next = 1'b0;
       end

@@ -523,8 +523,11 @@ tracking window.
      ``held = 1`` also ``good = min(good + 1, 15)``.
    - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
      second frame, ``tsync = t - 15456``, ``second = 1``.
-   - Not confirmed, ``F = 0``, ``second = 1``: the reference is dropped,
-     ``refok = 0``.
+   - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
+     ``dev``: the winner becomes the reference, ``tsync = bdist - 15456``
+     and ``second = 0``, so a one-frame window follows.
+   - Not confirmed, ``F = 0``, ``second = 1``, without a winner: the
+     reference is dropped, ``refok = 0``.
 
    While the window is open (``t <= W + 128``) ``tsync = t``.
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
@@ -565,10 +568,15 @@ offset a reference cannot run on over it: two frames drift by 1,236
 eighths, outside the one-frame window. A reference whose window passes
 without a winner therefore waits for a second window at two frames, twice
 as wide, and a sync confirmed there gives a fine event from half its span.
-The two windows do not overlap. A winner whose ``dev`` fails is treated as
-no winner rather than as a new reference. It is most often the 8T-9T pair
-beside a sync whose other run merged with a missed 2T crossing, and a
-reference on it would shift the next spacing by 9T.
+The two windows do not overlap. In the first window a winner whose ``dev``
+fails is treated as no winner rather than as a new reference. It is most
+often the 8T-9T pair beside a sync whose other run merged with a missed 2T
+crossing, and a reference on it would shift the next spacing by 9T. In the
+second window such a winner does become the reference, and a one-frame
+window follows. The two-frame span of a true sync can fail ``dev`` when
+the loop is still far off the rate, and dropping the reference there cost
+a search window of 512 words. A reference a 9T run off costs one more
+frame instead.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling

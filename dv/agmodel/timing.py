@@ -379,6 +379,11 @@ class TimingLoop:
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1
+        elif winner:
+            # A clear winner that fails dev over two frames becomes the
+            # reference, which saves the frames of a new search window.
+            self.tsync = pos - FRAME
+            self.second = 0
         else:
             self.refok = 0
         self._correction(event, pos)

@@ -411,6 +411,12 @@ module ag_tr_chk #(
       tr_good
   ) + 4'd1);
 
+  // A clear winner that fails dev in the second window becomes the reference.
+  ap_second_window_winner_kept :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && tr_second && !tr_confirm && !tr_wdef && !tr_btie && tr_bwide
+      |=> tr_refok && !tr_second);
+
   // Before frequency lock a tracking window confirms without the margin.
   ap_confirm_needs_winner :
   assert property (@(posedge clk) disable iff (!active)

@@ -634,9 +634,23 @@ def test_second_window_is_twice_as_wide_and_then_drops_the_reference():
     dropped = _referenced()
     _advance(dropped, 482)
     _sync(dropped, (160, 100))
-    _advance(dropped, 482)
-    _sync(dropped, (160, 100))
+    _advance(dropped, 482 + 80)  # the window closes empty
     assert (dropped.refok, dropped.second) == (0, 0)
+
+
+def test_clear_winner_failing_dev_in_the_second_window_becomes_the_reference():
+    loop = _referenced()
+    _advance(loop, 482)
+    _sync(loop, (160, 100))
+    _advance(loop, 482 + 20)
+    assert _sync(loop, (160, 244)) is None  # dev = 160 - 144 - 2 = 14
+    assert (loop.refok, loop.second, loop.flock) == (1, 0, 0)
+    assert loop.tsync == 244 - 15456
+
+    # The next window is one frame wide and confirms the sync after it
+    _advance(loop, 482)
+    assert _sync(loop, (146, 150)) == 94
+    assert (loop.flock, loop.second) == (1, 0)
 
 
 def test_window_with_a_defect_word_gives_no_sync():

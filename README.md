@@ -148,7 +148,6 @@ Failing tests stay in the suite. The tests listed here by name do not fail
 the build, and the test runner reads this list.
 
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). In the model seed 409 locks at 8,384 to 8,894 bits for most enable edges: every sync is found, but the first fine event leaves an error of 133 eighths per frame and two more events follow.
-- `test-va_lock_lost_sync` With the second sync wiped out, 1 of 20 runs is not locked at bit 8,000 (seed 5505 at -4%, start bit 947, 1,259 bits without lock after it). The cause is not analysed yet.
 - `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 28,382, past the bound of 8,000 bits (1 of 10 runs). The cause is not analysed yet.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - Area is far over the budget: 138,947 cells in variant S and 148,027 in variant A against about 65,000 (`make synth`, `make synth-a`). The delay lines of conditioned and equalized words and the bundle FIFO are now kept once, in `ag_eq`, and read by the filter and both loops. This took `ag_lvl` from 16,214 to 13,069 cells and left `ag_eq` at 64,335, of which 4,187 are registers. The rest of `ag_eq` is the filter (about 27,000 cells alone) and the arithmetic of the LMS.
