@@ -9,7 +9,8 @@ detector got the same review, from the requirements and the plan of the
 change alone, which gave R18 to R26. The later change of the sync
 detector to the window maximum of the pair totals was reviewed the same
 way and gave R27 to R31, and the ranking of the pairs with the cross-window
-rule gave R32 to R40. Each row gives the failing case, its severity, the
+rule gave R32 to R40. The lock misses left after that were traced in the
+model and the testbench, which gave R41 to R44. Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
 of them pass.
@@ -422,3 +423,46 @@ of them pass.
        model and the assertions.
      - ``test_acceptance_needs_the_margin_the_runs_and_no_defect``,
        ``ap_accept_only_with_margin``
+   * - R41
+     - Span growth: every fine event takes its span as one frame (two in
+       the second window and on a strike), but in phase lock the
+       reference runs on past missed syncs, late syncs and a clear of
+       phase lock by the score. In variant A, channel seed 5403 with the
+       -1% step relocks at bit 28,382.
+     - medium
+     - Not fixed in this change. The event would take the growth of the
+       span per frame since the last sync that the reference ran past,
+       and a second wide span that did not grow would only place the
+       reference again.
+     - ``test-va_slip``, ``test-slip``
+   * - R42
+     - After phase lock at 0.8 Gbit/s, missed and bad syncs kept ``good``
+       at 1, so the loop stayed on the acquisition gains and slipped bits
+       (channel seed 502 at +4%, 3 slips after lock).
+     - medium
+     - Every tracking window of held phase lock moves ``good`` on by one,
+       whether or not its sync lies inside PHASE_TOL, unless it reports
+       a slip.
+     - ``test_gear_follows_frames_in_held_phase_lock``,
+       ``ap_gear_follows_frames``, ``test-lock_800``
+   * - R43
+     - A clear winner of the second window that fails ``dev`` dropped the
+       reference, and a search window of 512 words followed. In variant A,
+       channel seed 5505 at -4% with its second sync wiped out was not
+       locked at bit 8,000.
+     - medium
+     - The winner becomes the reference, ``second = 0``, and a one-frame
+       window follows.
+     - ``test_clear_winner_failing_dev_in_the_second_window_becomes_the_reference``,
+       ``ap_second_window_winner_kept``, ``test-va_lock_lost_sync``
+   * - R44
+     - Channel seed 409 at 1.2 Gbit/s and +4%: in the first tracking
+       window the pair of the sync's second 9T run and the 8T run after it
+       (74 and 65 eighths) outranks the sync (62 and 74), both pass
+       ``dev``, and the first fine event leaves 133 eighths of error per
+       frame.
+     - low
+     - Not fixed. Rank alone does not separate the two pairs. Before
+       frequency lock a tracking window would have to compare neighbour
+       pairs against the expected position of the sync.
+     - ``test-lock_1200``
