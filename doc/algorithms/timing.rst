@@ -1197,6 +1197,20 @@ variant A lock cases are those of the model target tests (section
 a blank after lock were not run again with this detector. The testbench
 tests are listed in the README.
 
+The testbench lock tests were run again with ``dev`` on the slope
+611/65536, ``good`` counted per frame of held phase lock and the winner of
+the second window kept as the reference. In variant S they gave 40 of 40
+runs at 1.6 and 0.8 Gbit/s and 39 of 40 at 1.2 Gbit/s, where channel seed
+409 at +4% is not locked at bit 8,000 (its first tracking window takes the
+pair beside the sync). Seed 305 at -4%, whose sync read 158 eighths at a
+span of 644 and failed ``dev`` by one eighth on the slope of 1/128, now
+locks, and seed 502 at 0.8 Gbit/s no longer slips bits after lock. In
+variant A every lock run locked, including channel seed 5505 at -4% with
+its second sync wiped out, and 9 of 10 slip runs relocked within 8,000
+bits. Seed 5403 relocks at bit 27,847, because its fine events take the
+span as one frame while the reference has run on past missed syncs. The
+model table above was not run again with these rules.
+
 Timing error
 ~~~~~~~~~~~~
 
