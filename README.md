@@ -126,7 +126,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | The same with extreme asymmetry, and after a 2,000-bit blank | every run | every run in S and A | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 20 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 9 of 10 in A | `make test-slip`, `test-va_slip` |
-| Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.78% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
+| Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +367 ps in the sync detector of `ag_tr` (window distance to the sync timer); A +449 ps, measured before the change of the sync detector and not run again; ACS loop +1,084 ps (S) and +1,103 ps (A) | `make synth`, `make synth-a` |
 | Cells | about 65,000 | 138,947 in variant S (`ag_eq` 64,335, `ag_vit` 24,791, `ag_tr` 18,667, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176), and 148,027 in variant A (`ag_interp` 10,877) before the change of the sync detector | `make synth`, `make synth-a` |
