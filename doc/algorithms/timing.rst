@@ -373,8 +373,9 @@ one (distance *p*, wide flag *u*) when
    w = 1  and  u = 1  and  c <= 15456  and  |span| <= 1024  and
    |v - 144 - (span >> 7)| <= TOTAL_TOL
 
-The test on the total is ``dev`` of a tracking window, and it keeps out an
-8T-8T pair, which reads about 15 eighths short at the rate of its spacing.
+The test on the total is ``dev`` of a tracking window with the slope
+1/128 in place of 611/65536, which differs by less than two eighths over
+the band of 1024, and it keeps out an 8T-8T pair, which reads about 15 eighths short at the rate of its spacing.
 A candidate more than a frame back is left out, because the sync after it
 may already have passed and its tracking window would close while the
 correction of the fine event is still due.
@@ -486,12 +487,16 @@ tracking window.
 
    .. code-block:: text
 
-      dev = best - 144 - (span >> (7 + second))
+      dev = best - 144 - ((span * 611) >> (16 + second))
 
    the sync is *confirmed* when the winner is accepted and ``|dev| <=
    TOTAL_TOL``. ``dev`` compares the pair total with 18T at the sampling
-   rate that ``span`` implies (144/15456 is close to 1/128). The window
-   resets after the rules below.
+   rate that ``span`` implies, and 611/65536 is 144/15456 rounded. With
+   1/128 a sync at -4% read one eighth high for each 128 eighths of span
+   (a total of 158 at a span of 644 gave 9 instead of 8). The RTL keeps t
+   and the winner's distance times 611 in registers one word ahead, so the
+   multiply stays off the path of the close. The window resets after the
+   rules below.
 
    - Confirmed: ``miss = 0``, and then one of the following.
 
@@ -507,18 +512,22 @@ tracking window.
        15456`` and ``plock = 0``.
      - ``P = 1`` and ``held = 1``: with ``s = clampw(span, -PHASE_TOL,
        PHASE_TOL)`` and ``m = frac + s``, ``tsync = t - 15456 - (m >> 3)``
-       and ``frac = m - 8*(m >> 3)``. If ``|span| <= PHASE_TOL`` then
-       ``good = min(good + 1, 15)`` and ``bad = max(bad - 1, 0)``.
+       and ``frac = m - 8*(m >> 3)``, and ``good = min(good + 1, 15)``.
+       If ``|span| <= PHASE_TOL`` then ``bad = max(bad - 1, 0)``.
        Otherwise ``bad = min(bad + 1, 15)``, and if ``bad >=
        max(UNLOCK_COUNT, 1)`` a slip is reported: ``plock = 0`` and
        ``tsync = bdist - 15456``.
 
    - Not confirmed, ``F = 1``: a flywheel reference one frame on, ``tsync
-     = t - 15456``, and ``miss = min(miss + 1, 15)``.
+     = t - 15456``, and ``miss = min(miss + 1, 15)``. With ``P = 1`` and
+     ``held = 1`` also ``good = min(good + 1, 15)``.
    - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
      second frame, ``tsync = t - 15456``, ``second = 1``.
-   - Not confirmed, ``F = 0``, ``second = 1``: the reference is dropped,
-     ``refok = 0``.
+   - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
+     ``dev``: the winner becomes the reference, ``tsync = bdist - 15456``
+     and ``second = 0``, so a one-frame window follows.
+   - Not confirmed, ``F = 0``, ``second = 1``, without a winner: the
+     reference is dropped, ``refok = 0``.
 
    While the window is open (``t <= W + 128``) ``tsync = t``.
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
@@ -559,10 +568,15 @@ offset a reference cannot run on over it: two frames drift by 1,236
 eighths, outside the one-frame window. A reference whose window passes
 without a winner therefore waits for a second window at two frames, twice
 as wide, and a sync confirmed there gives a fine event from half its span.
-The two windows do not overlap. A winner whose ``dev`` fails is treated as
-no winner rather than as a new reference. It is most often the 8T-9T pair
-beside a sync whose other run merged with a missed 2T crossing, and a
-reference on it would shift the next spacing by 9T.
+The two windows do not overlap. In the first window a winner whose ``dev``
+fails is treated as no winner rather than as a new reference. It is most
+often the 8T-9T pair beside a sync whose other run merged with a missed 2T
+crossing, and a reference on it would shift the next spacing by 9T. In the
+second window such a winner does become the reference, and a one-frame
+window follows. The two-frame span of a true sync can fail ``dev`` when
+the loop is still far off the rate, and dropping the reference there cost
+a search window of 512 words. A reference a 9T run off costs one more
+frame instead.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -864,7 +878,12 @@ for two frames, until the second good sync in phase lock, while the
 acquisition integrator pulls that error in with a time constant near one
 frame. The middle gear then runs at twice the tracking gains up to the
 sixth good sync, so the integrator takes the last codes before the narrow
-tracking loop does. The middle gear holds about 5 codes of frequency error
+tracking loop does. ``good`` counts every tracking window of held phase
+lock, with or without a sync inside PHASE_TOL, because the gears must
+follow the frames of phase lock. When it counted good syncs only, missed
+and bad syncs after phase lock at 0.8 Gbit/s (channel seed 502 at +4%)
+kept the acquisition gains on, which left 10% to 17% of *T* RMS of
+timing error, and the loop slipped bits. The middle gear holds about 5 codes of frequency error
 at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
 neither may take over straight after the fine event. No gear change moves
 integrator state.
@@ -1264,6 +1283,20 @@ variant A lock cases are those of the model target tests (section
 "Timing error" lists them). The model studies of extreme asymmetry and of
 a blank after lock were not run again with this detector. The testbench
 tests are listed in the README.
+
+The testbench lock tests were run again with ``dev`` on the slope
+611/65536, ``good`` counted per frame of held phase lock and the winner of
+the second window kept as the reference. In variant S they gave 40 of 40
+runs at 1.6 and 0.8 Gbit/s and 39 of 40 at 1.2 Gbit/s, where channel seed
+409 at +4% is not locked at bit 8,000 (its first tracking window takes the
+pair beside the sync). Seed 305 at -4%, whose sync read 158 eighths at a
+span of 644 and failed ``dev`` by one eighth on the slope of 1/128, now
+locks, and seed 502 at 0.8 Gbit/s no longer slips bits after lock. In
+variant A every lock run locked, including channel seed 5505 at -4% with
+its second sync wiped out, and 9 of 10 slip runs relocked within 8,000
+bits. Seed 5403 relocks at bit 27,847, because its fine events take the
+span as one frame while the reference has run on past missed syncs. The
+model table above was not run again with these rules.
 
 Timing error
 ~~~~~~~~~~~~

@@ -15,6 +15,7 @@ DIST_MAX = 32767
 CORRECTION_LAG = 604  # eighths from a fine event to its effect on the sampling
 ADJ_WAIT = 3  # words from a fine event to its reference correction
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
+RATE_SCALE = 611  # 2^16 * 144 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
 SCORE_LOG2_MIN = 7
@@ -363,7 +364,7 @@ class TimingLoop:
         winner = window.accepted(self._track_margin(flock_before), flock_before)
         pos = window.dist
         span = t - pos
-        dev = self._dev(window.best, span, self.second)
+        dev = window.best - SYNC_TOTAL - ((span * RATE_SCALE) >> (16 + self.second))
         event = None
         if winner:
             self.accepted = (window.best, pos)
@@ -373,9 +374,16 @@ class TimingLoop:
             self.tsync = t - FRAME
             self.miss = min(self.miss + 1, 15)
             self.flywheel = 1
+            if plock_now and self.held:
+                self._frame_in_lock()
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1
+        elif winner:
+            # A clear winner that fails dev over two frames becomes the
+            # reference, which saves the frames of a new search window.
+            self.tsync = pos - FRAME
+            self.second = 0
         else:
             self.refok = 0
         self._correction(event, pos)
@@ -393,7 +401,8 @@ class TimingLoop:
             self.adj_wait = ADJ_WAIT
 
     def _dev(self, total, span, frames_log2):
-        """Pair total against 18T at the sampling rate that span implies."""
+        """Pair total against 18T at the sampling rate that a cross-window
+        span implies, with 1/128 for 144/15456."""
         return total - SYNC_TOTAL - (span >> (7 + frames_log2))
 
     def _cross_window(self, winner):
@@ -485,6 +494,13 @@ class TimingLoop:
             # Slip: the reference moves to this sync and the loop keeps its frequency
             self.plock = 0
             self.tsync = pos - FRAME
+        else:
+            self._frame_in_lock()
+
+    def _frame_in_lock(self):
+        """A tracking window without a good sync in held phase lock still
+        moves the gear on, because the gains follow frames in phase lock."""
+        self.good = min(self.good + 1, 15)
 
     def _phase_score(self, score, defect, flock_before):
         """Score block of the word, before the sync timing."""

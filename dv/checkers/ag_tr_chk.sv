@@ -393,6 +393,30 @@ module ag_tr_chk #(
   ap_no_accept_on_a_tie :
   assert property (@(posedge clk) disable iff (!active) tr_winner || tr_confirm |-> !tr_btie);
 
+  // dev of a tracking window, 611 being 2^16 * 144 / 15456 rounded
+  int track_dev;
+
+  assign track_dev = int'(tr_best) - 144 - ((int'(span) * 611) >>> (tr_second ? 17 : 16));
+
+  ap_confirm_within_dev :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_confirm |-> track_dev >= -int'(regs_lock_cfg[23:20]) &&
+      track_dev <= int'(regs_lock_cfg[23:20]));
+
+  // Every tracking window that keeps held phase lock moves the gear on.
+  ap_gear_follows_frames :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && tr_held && tr_good != 4'd15 |=>
+      !tr_phase_lock || tr_good == $past(
+      tr_good
+  ) + 4'd1);
+
+  // A clear winner that fails dev in the second window becomes the reference.
+  ap_second_window_winner_kept :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && tr_second && !tr_confirm && !tr_wdef && !tr_btie && tr_bwide
+      |=> tr_refok && !tr_second);
+
   // Before frequency lock a tracking window confirms without the margin.
   ap_confirm_needs_winner :
   assert property (@(posedge clk) disable iff (!active)

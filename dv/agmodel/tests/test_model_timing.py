@@ -561,7 +561,7 @@ def test_spacing_of_one_frame_confirms_without_event():
 def test_fine_event_and_reference_correction():
     loop = _referenced(350)
     _advance(loop, 482)
-    # span = 350 - 100 = 250, dev = 145 - 144 - (250 >> 7) = 0
+    # span = 350 - 100 = 250, dev = 145 - 144 - ((250 * 611) >> 16) = -1
     assert _sync(loop, (145, 100)) == 250
     assert loop.adj == (250 * (100 + 604) * 1085) >> 24 == 11
     assert (loop.flock, loop.plock, loop.adj_wait) == (1, 0, 3)
@@ -576,6 +576,27 @@ def test_fine_event_and_reference_correction():
     _advance(negative, 482)
     assert _sync(negative, (143, 300)) == -200
     assert negative.adj == -12
+
+
+def test_dev_scales_the_span_by_the_sync_share_of_a_frame():
+    # At -4% a frame spans 16,100 eighths and the sync totals 150, not 144
+    loop = _referenced(744)
+    _advance(loop, 482)
+    assert _sync(loop, (158, 100)) == 644  # dev = 158 - 144 - 6 = 8
+    assert loop.flock == 1
+
+    over = _referenced(744)
+    _advance(over, 482)
+    assert _sync(over, (159, 100)) is None  # dev = 9
+    assert (over.flock, over.second) == (0, 1)
+
+    # At +4% a span of -618 gives -6, so 146 passes and 147 does not
+    fast = _referenced()
+    _advance(fast, 482)
+    assert _sync(fast, (147, 718)) is None
+    fast_ok = _referenced()
+    _advance(fast_ok, 482)
+    assert _sync(fast_ok, (146, 718)) == -618
 
 
 def test_tracking_window_needs_the_margin_only_in_frequency_lock():
@@ -605,7 +626,7 @@ def test_second_window_is_twice_as_wide_and_then_drops_the_reference():
     _sync(loop, (160, 100))  # no confirmation
     assert loop.second == 1
     _advance(loop, 482 + 20)  # t = 740, two frames after the reference
-    # span 496 over two frames, dev = 146 - 144 - (496 >> 8) = 1, err = 248
+    # span 496 over two frames, dev = 146 - 144 - ((496 * 611) >> 17) = 0, err = 248
     assert _sync(loop, (146, 244)) == 248
     assert loop.adj == 13
     assert (loop.flock, loop.second) == (1, 0)
@@ -613,9 +634,23 @@ def test_second_window_is_twice_as_wide_and_then_drops_the_reference():
     dropped = _referenced()
     _advance(dropped, 482)
     _sync(dropped, (160, 100))
-    _advance(dropped, 482)
-    _sync(dropped, (160, 100))
+    _advance(dropped, 482 + 80)  # the window closes empty
     assert (dropped.refok, dropped.second) == (0, 0)
+
+
+def test_clear_winner_failing_dev_in_the_second_window_becomes_the_reference():
+    loop = _referenced()
+    _advance(loop, 482)
+    _sync(loop, (160, 100))
+    _advance(loop, 482 + 20)
+    assert _sync(loop, (160, 244)) is None  # dev = 160 - 144 - 2 = 14
+    assert (loop.refok, loop.second, loop.flock) == (1, 0, 0)
+    assert loop.tsync == 244 - 15456
+
+    # The next window is one frame wide and confirms the sync after it
+    _advance(loop, 482)
+    assert _sync(loop, (146, 150)) == 94
+    assert (loop.flock, loop.second) == (1, 0)
 
 
 def test_window_with_a_defect_word_gives_no_sync():
@@ -702,7 +737,7 @@ def test_span_beyond_phase_tol_is_clipped_and_counted_bad():
     _advance(loop, 482)
     # t = 80, span 10 is clipped to PHASE_TOL = 4: m = 4, no move, frac 4
     _sync(loop, (144, 70))
-    assert (loop.bad, loop.good, loop.frac, loop.plock) == (1, 1, 4, 1)
+    assert (loop.bad, loop.good, loop.frac, loop.plock) == (1, 2, 4, 1)
     assert loop.tsync == 80 - 15456
 
 
@@ -724,10 +759,29 @@ def test_slip_clears_phase_lock_after_unlock_count_bad_syncs():
 def test_outlier_between_good_syncs_keeps_phase_lock():
     loop = _phase_locked(100)
     # dev of a 9T shift: 138 - 144 - (72 >> 7) = -6
-    for span, bad, good in ((0, 0, 2), (72, 1, 2), (0, 0, 3), (70, 1, 3), (-72, 2, 3), (1, 1, 4)):
+    for span, bad, good in ((0, 0, 2), (72, 1, 3), (0, 0, 4), (70, 1, 5), (-72, 2, 6), (1, 1, 7)):
         _advance(loop, 482)
         _sync(loop, (144 if abs(span) < 40 else 138, loop.tsync + 32 - span))
         assert (loop.plock, loop.bad, loop.good) == (1, bad, good)
+
+
+def test_gear_follows_frames_in_held_phase_lock():
+    loop = _phase_locked(100)
+    # Reference at 80: the window without a sync closes after 517 words
+    _advance(loop, 517)
+    assert (loop.miss, loop.plock, loop.good) == (1, 1, 2)
+    _advance(loop, 483)
+    assert (loop.miss, loop.plock, loop.good) == (2, 1, 3)
+
+    # A slip clears the count instead
+    slipped = _phase_locked(100)
+    for span, good in ((72, 2), (70, 3)):
+        _advance(slipped, 482)
+        _sync(slipped, (138, slipped.tsync + 32 - span))
+        assert (slipped.plock, slipped.good) == (1, good)
+    _advance(slipped, 482)
+    _sync(slipped, (138, slipped.tsync + 32 - 72))
+    assert (slipped.plock, slipped.good, slipped.bad) == (0, 0, 0)
 
 
 def test_bad_counts_down_on_a_sync_inside_phase_tol():
