@@ -128,8 +128,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 9 of 10 in A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +367 ps in the sync detector of `ag_tr` (window distance to the sync timer); A +449 ps, measured before the change of the sync detector and not run again; ACS loop +1,084 ps (S) and +1,103 ps (A) | `make synth`, `make synth-a` |
-| Cells | about 65,000 | 138,947 in variant S (`ag_eq` 64,335, `ag_vit` 24,791, `ag_tr` 18,667, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176), and 148,027 in variant A (`ag_interp` 10,877) before the change of the sync detector | `make synth`, `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +504 ps in the sync detector of `ag_tr` (window distance to the reference correction product); A +449 ps, measured before the change of the sync detector and not run again; ACS loop +1,084 ps (S) and +1,103 ps (A) | `make synth`, `make synth-a` |
+| Cells | about 65,000 | 142,417 in variant S (`ag_eq` 64,335, `ag_vit` 27,352, `ag_tr` 19,576, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176), and 148,027 in variant A (`ag_interp` 10,877) before the change of the sync detector | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | every listed control output known after a reset from X in both variants; the top-level test on the netlist has not passed (known issues) | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.9% of branches, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
@@ -150,7 +150,7 @@ the build, and the test runner reads this list.
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). In the model seed 409 locks at 8,384 to 8,894 bits for most enable edges: every sync is found, but the first fine event leaves an error of 133 eighths per frame and two more events follow (design review R44).
 - `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 27,847, past the bound of 8,000 bits (1 of 10 runs). A fine event takes its span as one frame, or two, while the reference in phase lock has run on past missed and late syncs (design review R41).
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
-- Area is far over the budget: 138,947 cells in variant S and 148,027 in variant A against about 65,000 (`make synth`, `make synth-a`). The delay lines of conditioned and equalized words and the bundle FIFO are now kept once, in `ag_eq`, and read by the filter and both loops. This took `ag_lvl` from 16,214 to 13,069 cells and left `ag_eq` at 64,335, of which 4,187 are registers. The rest of `ag_eq` is the filter (about 27,000 cells alone) and the arithmetic of the LMS.
+- Area is far over the budget: 142,417 cells in variant S and 148,027 in variant A against about 65,000 (`make synth`, `make synth-a`). The delay lines of conditioned and equalized words and the bundle FIFO are now kept once, in `ag_eq`, and read by the filter and both loops. This took `ag_lvl` from 16,214 to 13,069 cells and left `ag_eq` at 64,335, of which 4,187 are registers. The rest of `ag_eq` is the filter (about 27,000 cells alone) and the arithmetic of the LMS.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
