@@ -128,7 +128,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 9 of 10 in A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +504 ps in the sync detector of `ag_tr` (window distance to the reference correction product); A +449 ps, measured before the change of the sync detector and not run again; ACS loop +1,084 ps (S) and +1,103 ps (A) | `make synth`, `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +504 ps in the sync detector of `ag_tr` (window distance to the reference correction product); A +449 ps, measured before the change of the sync detector and not run again; ACS loop +1,118 ps (S) and +1,103 ps (A) | `make synth`, `make synth-a` |
 | Cells | about 65,000 | 142,417 in variant S (`ag_eq` 64,335, `ag_vit` 27,352, `ag_tr` 19,576, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176), and 148,027 in variant A (`ag_interp` 10,877) before the change of the sync detector | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | every listed control output known after a reset from X in both variants; the top-level test on the netlist has not passed (known issues) | `make gate` |
