@@ -1298,6 +1298,73 @@ bits. Seed 5403 relocks at bit 27,847, because its fine events take the
 span as one frame while the reference has run on past missed syncs. The
 model table above was not run again with these rules.
 
+Causes of the late runs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Ten runs of the testbench and the model missed the lock target, or slipped
+after lock, with the window maximum of the totals. We traced each in the
+bit-exact model at the enable edge that the testbench used. In every one
+of them the words captured by the RTL, its DCO words and its beats matched
+the model word for word, so no cause lies in a difference between the RTL,
+the testbench front end and the model. The lock study enables at edge 36,
+which is why some of these runs are in time in the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cause
+     - Now
+   * - ``lock_1600``, seed 305, -4%, enable at edge 44
+     - The sync read 158 eighths at a span of 644, and the slope of 1/128
+       for 144/15456 made ``dev`` 9 against TOTAL_TOL. A data pair then beat
+       the next sync by less than the margin, and lock came at 10,748 bits.
+     - locks, slope 611/65536
+   * - ``lock_1200``, seed 400, +4%
+     - A 7T run and a run merged over a missed 2T crossing (55 + 84 eighths)
+       took the first search window from the sync by one eighth, and a
+       similar pair came within four eighths of it in the second.
+     - locks, rank
+   * - ``lock_1200``, seed 409, +4%
+     - The first tracking window was won by the pair of the second 9T run
+       and the 8T run after it (74 + 65 against the sync's 62 + 74). The
+       first fine event measured -528 eighths where the channel gave -595,
+       and two more events followed. The loop corrected exactly the error
+       it was given, and the rank does not separate these two pairs.
+     - late (design review R44)
+   * - ``lock_800``, seeds 502 and 505, +4%
+     - After phase lock two syncs in a row were missed, because the weak
+       2T after each went unseen and the second 9T merged into a run near
+       16T. ``good`` stayed at 1, so the loop kept its acquisition gains
+       (10% to 17% of *T* RMS at 0.8 Gbit/s) and slipped a bit.
+     - no slip, gear counted per frame
+   * - ``lock_lost_sync``, seed 1608, -4%
+     - Two margin failures against data pairs with merged runs, in the
+       first search window (145 against 138) and in the first tracking
+       window (147 against 141).
+     - locks, rank and the tracking rule
+   * - ``lock_random_start``, seed 1708, +4%
+     - The first search window lost the sync to a placed 8T-8T pair (135
+       against 133), the second to an 8T run and a merged 10T run (144
+       against 142).
+     - locks, rank and the cross-window rule
+   * - ``va_lock_lost_sync``, seed 5505, -4%
+     - The sync after the blanked one led its two-frame window by 22
+       eighths but read 160 (``dev`` 12), so the reference was dropped and a
+       new search cost two frames.
+     - locks, the winner of the second window is kept
+   * - ``va_slip``, seed 5403, -1% step
+     - Two score blocks cleared phase lock before the third late sync
+       reported the slip, so the reference was never placed again and ran
+       on. The strike rule then halved a span built up over four frames and
+       turned the -1% error into +1%.
+     - late (design review R41)
+   * - model, variant A, seed 4803, +4%
+     - In the first tracking window the 8T-9T pair ahead of the sync tied
+       with it at 137 eighths and kept the maximum, so the first fine event
+       was 9T short.
+     - locks, no winner on a tie
+
 Timing error
 ~~~~~~~~~~~~
 
