@@ -389,8 +389,9 @@ Results
 The table gives the figures that ``syn/pnr/check.tcl`` printed for each
 unit that went through the whole flow. Cells and area leave out taps and
 fillers and include the buffers, hold cells and clock tree that the flow
-added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a`` and
-``ag_apb_bridge`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
+added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a``,
+``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs`` and
+``ag_eq_line`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
 row comes from the same flow run with the first version of the
 constraints, which times a unit with one clock exactly as the present one
 does, followed by the same check.
@@ -448,9 +449,50 @@ does, followed by the same check.
      - 621
      - 0
      - pass
+   * - ``ag_interp``
+     - 9,810
+     - 1,164.3
+     - 302.5
+     - 42.4
+     - 1,170.4
+     - 28.1
+     - 9,864
+     - 0
+     - pass
+   * - ``ag_lvl``
+     - 13,196
+     - 1,605.0
+     - 312.0
+     - 38.2
+     - 1,400.5
+     - 31.0
+     - 13,348
+     - 0
+     - pass
+   * - ``ag_regs``
+     - 15,551
+     - 2,067.3
+     - 913.4
+     - 46.5
+     - 1,439.2
+     - 28.0
+     - 15,803
+     - 0
+     - pass
+   * - ``ag_eq_line``
+     - 7,156
+     - 1,176.7
+     - 773.6
+     - 54.7
+     - 1,117.3
+     - 49.9
+     - 7,147
+     - 0
+     - pass
 
-``ag_vit`` and ``ag_lvl`` reached detailed routing but did not finish, so
-they have no row and no check result. The flow's own report after global
+``ag_vit`` reached detailed routing but did not finish, so it has no row
+and no check result. The ``ag_lvl`` row below this table is from an earlier
+run that also stopped in detailed routing. The flow's own report after global
 routing, which estimates the wires from the global routes and takes the
 worst of both corners, gives this:
 
@@ -476,11 +518,11 @@ ran it ended. The routing of ``ag_lvl`` ended the same way. Its
 last count of router violations was 4,461 after the first iteration, and
 that of ``ag_vit`` 1,216 after the third.
 
-``ag_tr``, ``ag_tr_a``, ``ag_regs``, ``ag_regs_a``, ``ag_interp`` and the
-four sub-modules of ``ag_eq`` were not laid out. The layout sign-off that
-the specification asks for therefore stands for four units only. The RTL
-of ``ag_cond``, ``ag_out``, ``ag_apb_bridge`` and ``ag_vit`` has not
-changed since these runs.
+``ag_tr``, ``ag_tr_a``, ``ag_regs_a``, ``ag_eq_fir``, ``ag_eq_grad`` and
+``ag_eq_lms`` were not laid out, and the sync detector of ``ag_tr`` changed
+after the last synthesis of it. The layout sign-off that the specification
+asks for therefore stands for eight units. The RTL of every laid-out unit
+is unchanged since its run.
 
 Gate-level simulation
 ---------------------
