@@ -491,8 +491,9 @@ does, followed by the same check.
      - pass
 
 ``ag_vit`` reached detailed routing but did not finish, so it has no row
-and no check result. The ``ag_lvl`` row below this table is from an earlier
-run that also stopped in detailed routing. The flow's own report after global
+and no check result. The ``ag_lvl`` row of the next table comes from an
+earlier run that stopped in detailed routing. The run in the table above
+completed. The flow's own report after global
 routing, which estimates the wires from the global routes and takes the
 worst of both corners, gives this:
 
