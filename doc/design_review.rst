@@ -339,7 +339,10 @@ of them pass.
        a data pair must fall in the band and also read within TOTAL_TOL
        of 18T.
      - ``test_cross_window_needs_a_total_that_fits_the_spacing``,
-       ``ap_cross_window_confirms``, ``test-lock_random_start``
+       ``ap_cross_window_confirms``, ``test-lock_random_start``,
+       ``test-lock_after_blank``, which fails on channel seed 1903 at
+       +4%: the run slips after lock from this rule on and not before it
+       (README known issues)
    * - R33
      - Fixed order of the combinations: with the merged pair of seed 1708
        reading 146 (66 and 80) it outranks the sync of 142, follows the
@@ -385,7 +388,9 @@ of them pass.
        without a measured rate.
      - ``test_tracking_window_needs_the_margin_only_in_frequency_lock``,
        ``ap_confirm_needs_winner``, ``test-lock_random_start``,
-       ``test-model-targets``
+       ``test-model-targets``, ``test-lock_random_start_1600``, which fails
+       on channel seed 7108 at +4%: the run slips after lock from this
+       rule on and not before it (README known issues)
    * - R37
      - A defect word at the closing word of a search window: the plan did
        not say whether the candidates are stored or cleared, or whether a
