@@ -1364,6 +1364,23 @@ which is why some of these runs are in time in the table above.
        with it at 137 eighths and kept the maximum, so the first fine event
        was 9T short.
      - locks, no winner on a tie
+   * - ``lock_after_blank``, seed 1903, +4%, enable at edge 52
+     - The first search window stored the 8T-9T pair one run before the
+       sync, whose second run read over the run limit. The cross-window
+       rule paired it with the clear sync of the second window, so the
+       spacing read -523 eighths against about -590, and the loop locked
+       about 0.45% off and slipped 18 bits after lock.
+     - slips, since the cross-window rule (design review R32)
+   * - ``lock_random_start_1600``, seed 7108, +4%
+     - The first tracking window, which needs no margin before frequency
+       lock, took the 9T-8T pair about 8 bits after the sync (rank 258
+       against 255). The fine event of -537 eighths fell short of about
+       -607, and the loop slipped 17 bits after phase lock.
+     - slips, since the tracking rule (design review R36)
+   * - ``lock_800``, seed 505, +4%
+     - Bit slips after phase lock at 4,613 bits with every sync rule of
+       this release. Not traced.
+     - slips
 
 Timing error
 ~~~~~~~~~~~~
