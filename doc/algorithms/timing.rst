@@ -1302,7 +1302,8 @@ Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Ten runs of the testbench and the model missed the lock target, or slipped
-after lock, with the window maximum of the totals. We traced each in the
+after lock, with the window maximum of the totals, and two more slipped
+after lock with the rules of this release. We traced each in the
 bit-exact model at the enable edge that the testbench used. In every one
 of them the words captured by the RTL, its DCO words and its beats matched
 the model word for word, so no cause lies in a difference between the RTL,
