@@ -254,67 +254,55 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - Cells
      - Registers
      - Worst slack (ps)
-     - Budget (cells)
    * - ``ag_apb_bridge``
      - 349
      - 98
      - 6,795.0 (``pclk``)
-     -
    * - ``ag_regs``
      - 13,205
      - 2,340
-     - 920.5
-     -
+     - 884.2
    * - ``ag_interp``
-     - 10,877
+     - 10,203
      - 421
-     - 811.2
-     - 5,000
+     - 778.2
    * - ``ag_cond``
      - 4,176
      - 329
      - 1,208.1
-     -
    * - ``ag_tr``
-     - 14,997
-     - 564
-     - 448.8
-     -
+     - 18,476
+     - 679
+     - 422.6
    * - ``ag_eq``
      - 64,335
      - 4,187
-     - 933.8
-     - 25,000 with LMS
+     - 897.8
    * - ``ag_lvl``
      - 13,069
      - 697
      - 668.2
-     -
    * - ``ag_vit``
-     - 26,440
+     - 24,754
      - 1,243
-     - 1,102.6
-     - 18,000
+     - 1,113.0
    * - ``ag_out``
      - 555
      - 98
      - 1,579.5
-     -
    * - top level
      - 24
      - 4
-     - 1,616.4
-     -
+     - 1,603.2
    * - Total
-     - 148,027
-     -
-     - 448.8
-     - 65,000
+     - 149,146
+     - 10,096
+     - 422.6
 
 The worst path is in the sync detector of ``ag_tr``, as in variant S. The
 worst path into ``ag_interp`` starts at the NCO step register of ``ag_tr``
-and ends at the NCO phase register, with 811 ps of slack. The ACS loop has
-1,103 ps of slack. ``ag_interp`` is about twice its budget, and ``ag_out``
+and ends at the NCO phase register, with 778 ps of slack. The ACS loop has
+1,124 ps of slack. ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.
