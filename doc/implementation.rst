@@ -564,8 +564,11 @@ in variant A. It is compiled without optimization and with three jobs.
 Results
 ~~~~~~~
 
-The figures below are from one run on the netlists of this revision, on
-the shared 8-core machine with other builds beside it.
+The figures below are from one run on the netlists of the RTL before the
+last change of the sync detector of ``ag_tr`` (the ranked pairs, the
+cross-window rule and the sync timing rules of the timing notes), on the
+shared 8-core machine with other builds beside it. ``make gate`` was not run
+again on the netlists of the present RTL.
 
 .. list-table::
    :header-rows: 1
