@@ -115,11 +115,11 @@ no wire load. The layout figures are per unit, from `make pnr`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.09e-2 against 1.09e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
+| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.10e-2 against 1.09e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.18e-2 (1.01x), no slip in either | `make ber-fixed` |
-| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.97e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
-| The same at 1.2 Gbit/s | within 1.5x of the twin | 3.73e-3 against 3.63e-3 (1.03x), no slip in either | `make ber-a-1200` |
-| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.72e-3 against 9.54e-3 (1.02x), no slip in either | `make ber-a-800` |
+| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.94e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
+| The same at 1.2 Gbit/s | within 1.5x of the twin | 3.73e-3 against 3.63e-3 (1.03x), no slip in either, measured before the change of the sync detector and not run again | `make ber-a-1200` |
+| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.72e-3 against 9.54e-3 (1.02x), no slip in either, measured before the change of the sync detector and not run again | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s (one run with bit slips after lock) | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
