@@ -302,8 +302,8 @@ class TimingLoop:
                 self.swords = 0
                 later = None
                 winner = window.accepted(f["sync_margin"], flock_before)
-                follows = self._cross_window(winner)
-                if follows is None and winner:
+                follows = None if winner else self._cross_window()
+                if winner:
                     later = window.dist
                 elif follows is None and window.two_syncs():
                     # The margin fails on two syncs, and the later one
@@ -390,9 +390,10 @@ class TimingLoop:
         return event
 
     def _track_margin(self, flock_before):
-        """Before frequency lock dev alone screens the winner of a tracking
-        window, because the margin loses syncs there that dev would pass."""
-        return self.fields["sync_margin"] if flock_before else 0
+        """Before frequency lock the two-frame window takes its winner on dev
+        alone, because its syncs are rarer and the margin loses syncs there
+        that dev would pass."""
+        return 0 if self.second and not flock_before else self.fields["sync_margin"]
 
     def _correction(self, event, pos):
         """Reference correction of a fine event, due three words later."""
@@ -405,17 +406,17 @@ class TimingLoop:
         span implies, with 1/128 for 144/15456."""
         return total - SYNC_TOTAL - (span >> (7 + frames_log2))
 
-    def _cross_window(self, winner):
+    def _cross_window(self):
         """(total, distance, span) of the first candidate of this search
         window that lies one frame after a candidate of the last one with a
         total that fits the spacing, or None. The candidates of the last
-        window were stored SEARCH_SPAN earlier. An accepted winner is the
-        only candidate of its window."""
+        window were stored SEARCH_SPAN earlier. Only a window without an
+        accepted winner asks."""
         if self.previous is None:
             return None
         window = self.window
         current = ((window.best, window.dist, window.wide), (window.rtotal, window.rdist, window.rwide))
-        for total, dist, wide in current[: 1 if winner else 2]:
+        for total, dist, wide in current:
             if dist > FRAME:
                 # The next sync may already have passed, and the tracking
                 # window would close under the pending correction.

@@ -508,11 +508,12 @@ def test_order_of_winner_cross_window_and_two_syncs():
     _lost_window(loop)
     _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(76, 76, 9000), 1)])
     assert (loop.refok, loop.flock, loop.tsync) == (1, 0, 9032 - 15456)  # the winner by rank
-    # A winner one frame after a stored candidate confirms
+    # A winner one frame after a stored candidate is a reference, not a sync
     loop = TimingLoop()
     _lost_window(loop)
     event = _close_search(loop, [(_runs(76, 75, dist), 1), (_runs(70, 70, 9000), 1)])
-    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist + 32 - 15456, None)
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 0, dist + 32 - 15456, None)
+    assert loop.previous is None
     # The sync one frame after the stored one, and a wide data pair one frame
     # before it that would pass as a second sync
     loop = TimingLoop()
@@ -523,6 +524,35 @@ def test_order_of_winner_cross_window_and_two_syncs():
     loop = TimingLoop()
     _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist + 15000), 1)])
     assert (loop.refok, loop.flock, loop.tsync) == (1, 0, dist + 32 - 15456)
+
+
+def test_clear_winner_is_taken_ahead_of_the_cross_window_rule():
+    # Seed 1903 at +4%: the stored best is the 8T-9T pair one run before the
+    # sync. The clear sync of this window follows it with span 1996 + 16384 -
+    # 3447 - 15456 = -523 and dev = 146 - 144 - (-523 >> 7) = 7, which the
+    # cross-window rule would take as a fine event of -523.
+    loop = TimingLoop()
+    _lost_window(loop)
+    event = _close_search(loop, [(_runs(72, 74, 3415), 1), (_runs(64, 64, 9000), 1)])
+    assert (loop.refok, loop.flock, loop.second, event) == (1, 0, 0, None)
+    assert loop.accepted == (146, 3447) and loop.tsync == 3447 - 15456
+    assert loop.previous is None and loop.adj_wait == 0
+    # With a lead of 7 eighths there is no winner, and the same pair follows
+    loop = TimingLoop()
+    _lost_window(loop)
+    event = _close_search(loop, [(_runs(72, 74, 3415), 1), (_runs(70, 69, 9000), 1)])
+    assert (loop.refok, loop.flock, event) == (1, 1, -523)
+    assert loop.tsync == 3447 - 15456
+
+
+def test_cross_window_takes_the_runner_up_without_a_winner():
+    # The best of this window follows nothing. The runner-up lies one frame
+    # after the stored sync: span = 1996 + 16384 - 2924 - 15456 = 0.
+    loop = TimingLoop()
+    _lost_window(loop)
+    event = _close_search(loop, [(_runs(73, 72, 6000), 1), (_runs(72, 72, 2892), 1)])
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, 2924 - 15456, None)
+    assert loop.accepted == (144, 2924)
 
 
 def test_tracking_window_takes_pairs_within_its_width_only():
@@ -599,17 +629,28 @@ def test_dev_scales_the_span_by_the_sync_share_of_a_frame():
     assert _sync(fast_ok, (146, 718)) == -618
 
 
-def test_tracking_window_needs_the_margin_only_in_frequency_lock():
-    # Before frequency lock a lead of 7 eighths confirms when dev passes
+def test_tracking_window_waives_the_margin_only_in_the_two_frame_window():
+    # Before frequency lock a lead of 7 eighths in the one-frame window is
+    # no winner, and the reference runs on to the second frame
     loop = _referenced()
     _advance(loop, 482)
     assert _sync(loop, (144, 100, 137)) is None
-    assert (loop.flock, loop.second, loop.tsync) == (1, 0, 100 - 15456)
-    # In frequency lock the same window gives no sync
+    assert (loop.refok, loop.flock, loop.second, loop.tsync) == (1, 0, 1, 100 - 15456)
+    # The two-frame window confirms the same lead on dev alone: span = 740 -
+    # 244 = 496, dev = 146 - 144 - ((496 * 611) >> 17) = 0, err = 248
+    _advance(loop, 482 + 20)
+    assert _sync(loop, (146, 244, 139)) == 248
+    assert (loop.flock, loop.second, loop.tsync) == (1, 0, 244 - 15456)
+    # In frequency lock the one-frame window needs the margin again
     loop.window.reset()
     _advance(loop, 482)
     assert _sync(loop, (144, 100, 137)) is None
     assert (loop.flock, loop.miss, loop.flywheel) == (1, 1, 1)
+    # A lead of 8 eighths confirms in both
+    early = _referenced()
+    _advance(early, 482)
+    assert _sync(early, (144, 100, 136)) is None
+    assert (early.flock, early.second) == (1, 0)
 
 
 def test_dev_failure_is_no_winner_and_the_second_window_follows():
