@@ -190,8 +190,9 @@ module ag_tr_sync (
   assign tr_winner = !tr_wdef_q && !tr_btie_q && tr_lead_ok &&
       (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
 
-  // Before frequency lock dev alone screens the winner of a tracking window.
-  assign tr_track_winner = !tr_wdef_q && !tr_btie_q && (tr_freq_lock ? (tr_lead_ok && tr_bnarrow_q) : tr_bwide_q);
+  // Before frequency lock the two-frame window takes its winner on dev alone.
+  assign tr_track_winner = (tr_second_q && !tr_freq_lock) ? (!tr_wdef_q && !tr_btie_q && tr_bwide_q)
+      : tr_winner;
 
   // TWO SYNCS IN A SEARCH WINDOW
   // The margin fails when the window holds two syncs, so a wide runner-up
@@ -284,8 +285,8 @@ module ag_tr_sync (
   );
   assign tr_cross_best = tr_follow_bb || tr_follow_br;
 
-  // An accepted winner is the only candidate of its window.
-  assign tr_cross = tr_prev_q && (tr_cross_best || (!tr_winner && (tr_follow_rb || tr_follow_rr)));
+  // An accepted winner is the reference, so the rule runs only without one.
+  assign tr_cross = tr_prev_q && !tr_winner && (tr_cross_best || tr_follow_rb || tr_follow_rr);
   assign tr_cross_span = tr_follow_bb ? tr_span_bb : tr_follow_br ? tr_span_br
       : tr_follow_rb ? tr_span_rb : tr_span_rr;
   assign tr_cross_dist = tr_cross_best ? tr_dist_aged : tr_rdist_aged;

@@ -417,12 +417,12 @@ module ag_tr_chk #(
       sync_word && tr_track_close && tr_second && !tr_confirm && !tr_wdef && !tr_btie && tr_bwide
       |=> tr_refok && !tr_second);
 
-  // Before frequency lock a tracking window confirms without the margin.
+  // Only the two-frame window before frequency lock confirms without the margin.
   ap_confirm_needs_winner :
   assert property (@(posedge clk) disable iff (!active)
       tr_confirm |-> tr_track_close && !tr_wdef && (tr_freq_lock ? (tr_brank - tr_runner) >= RANK_W'(
       2 * margin
-  ) && tr_bnarrow : tr_bwide));
+  ) && tr_bnarrow : (tr_second || (tr_brank - tr_runner) >= RANK_W'(2 * margin)) && tr_bwide));
 
   ap_defect_restarts_search :
   assert property (@(posedge clk) disable iff (!active)
@@ -453,6 +453,7 @@ module ag_tr_chk #(
   logic cross_br;
   logic cross_rb;
   logic cross_rr;
+  logic cross_found;
   logic cross_rule;
   int   cross_at;
   int   cross_span;
@@ -492,7 +493,8 @@ module ag_tr_chk #(
   assign cross_rr = follows(
       int'(tr_prev_rdist), tr_prev_rwide, runner_at, tr_rwide, int'(tr_rtotal), total_tol
   );
-  assign cross_rule = tr_prev && (cross_bb || cross_br || (!tr_winner && (cross_rb || cross_rr)));
+  assign cross_found = tr_prev && (cross_bb || cross_br || cross_rb || cross_rr);
+  assign cross_rule = !tr_winner && cross_found;
   assign cross_at = (cross_bb || cross_br) ? best_at : runner_at;
   assign cross_span = cross_bb ? span_of(
       int'(tr_prev_bdist), best_at
@@ -529,9 +531,14 @@ module ag_tr_chk #(
       later_at
   ) - FRAME + 32) && tr_brank == 0 && !tr_prev);
 
+  // A clear winner becomes the reference even when a candidate follows,
+  // and the stored candidates are dropped.
   ap_winner_without_cross_window :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && tr_winner && !cross_rule |=> tr_refok && !tr_freq_lock);
+      sync_word && tr_search_close && tr_winner |=>
+      tr_refok && !tr_freq_lock && !tr_prev && !tr_event_s4 && tr_time == TIME_W'($past(
+      best_at
+  ) - FRAME + 32));
 
   ap_search_without_sync_keeps_its_candidates :
   assert property (@(posedge clk) disable iff (!active)
@@ -615,9 +622,10 @@ module ag_tr_chk #(
   cover property (@(posedge clk) disable iff (!active)
       sync_word && tr_search_close && !tr_winner && !cross_rule && two_rule ##1 tr_refok);
 
+  // A clear winner taken over a candidate that follows a stored one
   cp_cross_window_winner :
   cover property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && tr_winner && cross_rule);
+      sync_word && tr_search_close && tr_winner && cross_found);
 
   cp_cross_window_best :
   cover property (@(posedge clk) disable iff (!active)
