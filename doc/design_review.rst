@@ -10,7 +10,9 @@ change alone, which gave R18 to R26. The later change of the sync
 detector to the window maximum of the pair totals was reviewed the same
 way and gave R27 to R31, and the ranking of the pairs with the cross-window
 rule gave R32 to R40. The lock misses left after that were traced in the
-model and the testbench, which gave R41 to R44. Each row gives the failing case, its severity, the
+model and the testbench, which gave R41 to R44, and the two slips after
+lock that the cross-window and tracking rules brought in gave R45 and R46.
+Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
 of them pass.
@@ -340,9 +342,8 @@ of them pass.
        of 18T.
      - ``test_cross_window_needs_a_total_that_fits_the_spacing``,
        ``ap_cross_window_confirms``, ``test-lock_random_start``,
-       ``test-lock_after_blank``, which fails on channel seed 1903 at
-       +4%: the run slips after lock from this rule on and not before it
-       (README known issues)
+       ``test-lock_after_blank`` (channel seed 1903 at +4% slipped after
+       lock with this rule until R45)
    * - R33
      - Fixed order of the combinations: with the merged pair of seed 1708
        reading 146 (66 and 80) it outranks the sync of 142, follows the
@@ -380,17 +381,19 @@ of them pass.
        second window in which nothing follows, or a first tracking window
        that loses its sync to the margin, costs one or two frames.
      - low
-     - Before frequency lock a tracking window no longer needs the
-       margin, and ``dev`` alone screens its winner. A lost first search
-       window costs no frame when the second holds its sync, with or
-       without a clear winner. The second search window in which nothing
+     - Before frequency lock the two-frame tracking window no longer
+       needs the margin, and ``dev`` alone screens its winner (the
+       one-frame window did the same until R46). A lost first search
+       window costs no frame when the second holds its sync without a
+       clear winner, and one frame with a clear winner (R45). The second
+       search window in which nothing
        follows is stated in the separation budget of the timing notes,
        without a measured rate.
-     - ``test_tracking_window_needs_the_margin_only_in_frequency_lock``,
+     - ``test_tracking_window_waives_the_margin_only_in_the_two_frame_window``,
        ``ap_confirm_needs_winner``, ``test-lock_random_start``,
-       ``test-model-targets``, ``test-lock_random_start_1600``, which fails
-       on channel seed 7108 at +4%: the run slips after lock from this
-       rule on and not before it (README known issues)
+       ``test-model-targets``, ``test-lock_random_start_1600`` (channel
+       seed 7108 at +4% slipped after lock with this rule until R46, which
+       keeps the margin in the one-frame window)
    * - R37
      - A defect word at the closing word of a search window: the plan did
        not say whether the candidates are stored or cleared, or whether a
@@ -472,3 +475,42 @@ of them pass.
        frequency lock a tracking window would have to compare neighbour
        pairs against the expected position of the sync.
      - ``test-lock_1200``
+   * - R45
+     - Channel seed 1903 at 1.6 Gbit/s and +4%, blank at bit 12,000,
+       enable at edge 52. The first search window stores the 8T-9T pair one
+       run before the sync, whose second run read over the run limit. The
+       cross-window rule, tried ahead of the winner, pairs the clear sync
+       of the second window with it. The span reads -523 eighths where the
+       channel gives about -590, ``dev`` cannot see a one-run offset, and
+       the loop locks about 0.45% off and slips 18 bits after lock, so
+       data is passed as good.
+     - high
+     - The cross-window rule runs only in a search window without an
+       accepted winner. A clear winner becomes the reference and the
+       stored candidates are dropped. The run has no slip. Its first
+       tracking window fails ``dev`` by one eighth (147 eighths at a span
+       of -590), so lock comes from the two-frame window at bit 9,712 in
+       the model, and the first locked beat of the testbench is at bit
+       9,755. That is past 8,000 bits, which the test does not bound
+       before the blank.
+     - ``test_clear_winner_is_taken_ahead_of_the_cross_window_rule``,
+       ``ap_winner_without_cross_window``, ``cp_cross_window_winner``,
+       ``test-lock_after_blank``
+   * - R46
+     - Channel seed 7108 at 1.6 Gbit/s and +4%, random start at bit
+       1,252. The first tracking window, which took its winner on ``dev``
+       alone before frequency lock, took the 9T-8T pair about 8 bits after
+       the sync (rank 258 against the sync's 255). The fine event of -537
+       eighths fell short of about -607, and the loop slipped 47 bits after
+       lock, so data was passed as good.
+     - high
+     - Before frequency lock the one-frame tracking window needs
+       SYNC_MARGIN, as after it. Only the two-frame window takes its
+       winner on ``dev`` alone, because a window without a winner there
+       drops the reference. The first window of the run now has no winner
+       (a lead of 2 sixteenths), and the two-frame window gives a fine
+       event of -601. Lock comes at bit 6,529 in the model without a slip,
+       and the first locked beat of the testbench is at bit 6,059.
+     - ``test_tracking_window_waives_the_margin_only_in_the_two_frame_window``,
+       ``ap_confirm_needs_winner``, ``test-lock_random_start_1600``,
+       ``test-model-targets``

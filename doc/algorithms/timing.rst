@@ -303,17 +303,14 @@ The winner of a window is *accepted* when
    wdef = 0  and  btie = 0  and  brank - runner >= 2*SYNC_MARGIN  and
    (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
 
-with ``flock`` before the word. A tracking window while ``flock = 0`` drops
-the margin from this test, so its winner needs ``wdef = 0``, ``btie = 0``
-and ``bwide = 1`` only, and ``dev`` (step 2 of the sync timing) alone screens it. There
-the pairs near the expected point are the sync and a few data pairs, an
-8T-8T pair fails ``dev`` by about 15 eighths, and the margin would only
-cost syncs that ``dev`` passes. A window without an accepted winner gives
-no sync, except for a search window that holds two syncs or that finds its
-sync one frame after a candidate of the search window before it (below),
-which comes first. This covers a blank, a defect, a window that missed its
-sync and a window of heavy noise. The total of the winner, not its rank, is
-checked against the spacing (``dev`` in the sync timing).
+with ``flock`` before the word. The two-frame tracking window drops the
+margin from this test (step 2 of the sync timing). A window without an
+accepted winner gives no sync, except for a search window that finds its
+sync one frame after a candidate of the search window before it (below) or
+that holds two syncs, tried in that order. This covers a blank, a defect, a
+window that missed its sync and a window of heavy noise. The total of the
+winner, not its rank, is checked against the spacing (``dev`` in the sync
+timing).
 
 A search window whose start lies within 2,048 samples less one frame of a
 sync (up to 10% of windows at +4%) contains two syncs, and their pairs
@@ -380,13 +377,22 @@ A candidate more than a frame back is left out, because the sync after it
 may already have passed and its tracking window would close while the
 correction of the fine event is still due.
 
-The combinations are tried in the order (``bdist``, ``pbdist``),
-(``bdist``, ``prdist``), (``rdist``, ``pbdist``), (``rdist``,
-``prdist``). When the window has an accepted winner only the first two
-are tried, so the rule never passes over a clear winner. The current
-candidate of the first combination that follows is a confirmed sync: ``refok
-= 1``, ``miss = 0`` and the rules for ``P = 0`` in step 2 of the sync
-timing apply with that ``span`` and the candidate as the winner. So
+The rule runs only when the current window has no accepted winner. A clear
+winner becomes the reference as in step 1 of the sync timing, and the
+stored candidates are dropped, even when a candidate follows one of them.
+A stored candidate can lie one run off the sync, for example the 8T-9T pair
+before a sync whose second run read over the run limit. Its span is then
+off by a 9T run, about 70 eighths, which moves the expected total by less
+than one eighth, so the test on the total cannot see it, and the fine event
+would leave the loop about 0.45% off. A reference on the clear winner costs
+one frame instead.
+
+Without an accepted winner the combinations are tried in the order
+(``bdist``, ``pbdist``), (``bdist``, ``prdist``), (``rdist``, ``pbdist``),
+(``rdist``, ``prdist``), so either candidate of the window can be taken.
+The current candidate of the first combination that follows is a confirmed
+sync: ``refok = 1``, ``miss = 0`` and the rules for ``P = 0`` in step 2 of
+the sync timing apply with that ``span`` and the candidate as the winner. So
 ``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
 ``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
 correction as for a tracking window. Then ``prev = 0``.
@@ -472,13 +478,14 @@ With a reference held, ``W = 1024 << second`` is the half width of the
 tracking window.
 
 1. Search window (``refok = 0``). When ``swords = 512`` the window closes.
-   If a current candidate follows a previous one (cross-window rule), it
-   is a confirmed sync as that section states. Otherwise, if the winner is
-   accepted it becomes the reference: ``refok = 1``, ``second = 0``,
-   ``tsync = bdist - 15456``. Otherwise, if the window holds two syncs,
-   the later of the two pairs becomes the reference in the same way, with
-   ``tsync = min(bdist, rdist) - 15456``. The window resets, and ``prev``
-   is set as the cross-window rule states. Nothing else changes.
+   If the winner is accepted it becomes the reference: ``refok = 1``,
+   ``second = 0``, ``tsync = bdist - 15456``. Otherwise, if a current
+   candidate follows a previous one (cross-window rule), it is a confirmed
+   sync as that section states. Otherwise, if the window holds two syncs,
+   the later of the two pairs becomes the reference as an accepted winner
+   does, with ``tsync = min(bdist, rdist) - 15456``. The window resets,
+   and ``prev`` is set as the cross-window rule states. Nothing else
+   changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -490,7 +497,11 @@ tracking window.
       dev = best - 144 - ((span * 611) >> (16 + second))
 
    the sync is *confirmed* when the winner is accepted and ``|dev| <=
-   TOTAL_TOL``. ``dev`` compares the pair total with 18T at the sampling
+   TOTAL_TOL``. In the two-frame window (``second = 1``, which occurs only
+   while ``flock = 0``) the margin is dropped from the acceptance, so the
+   winner needs ``wdef = 0``, ``btie = 0`` and ``bwide = 1`` only. The
+   one-frame window needs the margin before frequency lock as after it.
+   ``dev`` compares the pair total with 18T at the sampling
    rate that ``span`` implies, and 611/65536 is 144/15456 rounded. With
    1/128 a sync at -4% read one eighth high for each 128 eighths of span
    (a total of 158 at a span of 644 gave 9 instead of 8). The RTL keeps t
@@ -577,6 +588,16 @@ window follows. The two-frame span of a true sync can fail ``dev`` when
 the loop is still far off the rate, and dropping the reference there cost
 a search window of 512 words. A reference a 9T run off costs one more
 frame instead.
+
+The one-frame window keeps SYNC_MARGIN before frequency lock. The 9T-8T
+pair after a sync can outrank the sync by a few sixteenths and pass
+``dev`` as well. Taken as the winner, it gives a fine event about 70
+eighths short, and the loop slips bits after lock. A sync lost to the
+margin there costs one frame, because the two-frame window follows. The
+two-frame window drops the margin, since a window without a winner there
+drops the reference and costs a search window. Its pairs near the
+expected point are the sync and a few data pairs, and ``dev`` alone
+screens them (an 8T-8T pair fails it by about 15 eighths).
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -1184,15 +1205,17 @@ at four start points, the sync led its best rival that shares no run with
 it by less than 8 eighths in 7.7% of windows at +4% and 2.3% at -4% (11.7%
 and 7.2% on the total alone), and was outranked in none of 351 and 348
 windows (4.6% and 0.6% on the total alone). A window lost to the margin
-costs no frame when the next search window finds the sync one frame
-later, whether that window has a clear winner or not, because the two
-syncs then give the fine event at its close.
+costs no frame when the next search window finds the sync one frame later
+without a clear winner, because the two syncs then give the fine event at
+its close. A clear winner there becomes the reference, and the fine event
+comes one frame later.
 
-A tracking window before frequency lock needs no margin, so the margin
-costs it no sync. What remains is a second search window in which no
-candidate follows (its sync outranked by two pairs, lost to a merged run,
-or more than a frame back), which leaves the reference to the window after
-it, and a tracking window whose sync fails ``dev``. Each costs one or two
+Before frequency lock the one-frame tracking window needs the margin too,
+and a sync lost to it there costs one frame, because the two-frame window,
+which needs no margin, follows. What remains is a second search window in
+which no candidate follows (its sync outranked by two pairs, lost to a
+merged run, or more than a frame back), which leaves the reference to the
+window after it, and a tracking window whose sync fails ``dev``. Each costs one or two
 frames. We did not measure their rates, nor the pairs of variant A in this
 way. The lock cases of variant A are in the results below.
 
@@ -1298,6 +1321,21 @@ bits. Seed 5403 relocks at bit 27,847, because its fine events take the
 span as one frame while the reference has run on past missed syncs. The
 model table above was not run again with these rules.
 
+We ran the testbench lock tests of both variants again after the
+cross-window rule was limited to search windows without a winner and the
+margin was kept in the one-frame tracking window (design review R45 and
+R46). In variant S every run of the 1.6 Gbit/s, random-start, lost-sync,
+asymmetry and blank tests locked in time without a slip, every slip run
+passed, and 39 of 40 runs passed at 1.2 and at 0.8 Gbit/s (seed 409 is
+late and seed 505 slips, as before). In variant A every lock run locked and 9 of 10 slip runs relocked
+within 8,000 bits. The margin costs a frame in some runs. The slowest is
+the random-start run of channel seed 1709 at 1.2 Gbit/s and +4%, whose
+first tracking window lost the sync by one sixteenth of rank (a lead of
+15). The winner of the two-frame window failed ``dev`` (151 eighths,
+``dev`` 13) and became the reference, and the first locked beat came at
+bit 7,938 instead of 4,583.
+The model table above was not run again with these rules.
+
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1371,13 +1409,21 @@ which is why some of these runs are in time in the table above.
        rule paired it with the clear sync of the second window, so the
        spacing read -523 eighths against about -590, and the loop locked
        about 0.45% off and slipped 18 bits after lock.
-     - slips, since the cross-window rule (design review R32)
+     - no slip, the cross-window rule only without a winner (design review
+       R45). The first tracking window fails ``dev`` by one (147 eighths
+       at a span of -590), so the fine event comes from the two-frame
+       window. Lock at 9,712 bits in the model, first locked beat at bit
+       9,755 in the testbench, past 8,000 bits (the test bounds only the
+       relock after the blank)
    * - ``lock_random_start_1600``, seed 7108, +4%
-     - The first tracking window, which needs no margin before frequency
+     - The first tracking window, which needed no margin before frequency
        lock, took the 9T-8T pair about 8 bits after the sync (rank 258
        against 255). The fine event of -537 eighths fell short of about
        -607, and the loop slipped 17 bits after phase lock.
-     - slips, since the tracking rule (design review R36)
+     - no slip, the margin kept in the one-frame window (design review
+       R46). That window has no winner (a lead of 2 sixteenths), and the
+       two-frame window gives a fine event of -601. Lock at 6,529 bits in
+       the model, first locked beat at bit 6,059 in the testbench
    * - ``lock_800``, seed 505, +4%
      - Bit slips after phase lock at 4,613 bits with every sync rule of
        this release. Not traced.

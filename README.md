@@ -150,9 +150,7 @@ the build, and the test runner reads this list.
 
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given.
 - `test-lock_800` 1 of 40 runs slips after lock: seed 505 at +4% (enable at edge 25) shows 7 bit slips after the first locked beat at bit 4,657, the first at bit 6,102. The model shows the same slips with every sync rule of this release. Its cause is not traced.
-- `test-lock_after_blank` 1 of 8 runs slips after lock: seed 1903 at +4% with the blank at bit 12,000 (enable at edge 52) shows 18 bit slips after the first locked beat at bit 7,602. This is a regression of this release (design review R32). In the model the first search window stores the 8T-9T pair one run before the sync, whose own second run read over the run limit, and the cross-window rule, which runs ahead of the winner rule, pairs it with the clear sync of the second window. The spacing then reads -523 eighths where the channel gives about -590, `dev` cannot see the one-run offset, and the loop locks about 0.45% off and slips. Without the cross-window rule the model locks at 6,546 bits without a slip.
-- `test-lock_random_start_1600` 1 of 20 runs slips after lock: seed 7108 at +4% (start bit 1,252) shows 47 bit slips after the first locked beat at bit 7,143. This is a regression of this release (design review R36). In the model the first tracking window, which before frequency lock needs no margin, takes the 9T-8T pair about 8 bits after the sync (rank 258 against the sync's 255), so the fine event of -537 eighths falls short of about -607, phase lock sets at 3,877 bits and the loop slips. With the margin kept in that window the model locks at 6,529 bits without a slip.
-- `test-model-targets` 4 of 195 cases miss: the named cases of seed 409 (`test-lock_1200`), seed 505 (`test-lock_800`) and seed 5403 (`test-va_slip`), and the random-start case of seed 7108 at +4% (`test-lock_random_start_1600`), each for the cause given under its testbench test.
+- `test-model-targets` 3 of 195 cases miss: the named cases of seed 409 (`test-lock_1200`), seed 505 (`test-lock_800`) and seed 5403 (`test-va_slip`), each for the cause given under its testbench test.
 - `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 27,847, past the bound of 8,000 bits (1 of 10 runs). A fine event takes its span as one frame, or two, while the reference in phase lock has run on past missed and late syncs (design review R41).
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
