@@ -1325,7 +1325,8 @@ We ran the testbench lock tests of both variants again after the
 cross-window rule was limited to search windows without a winner and the
 margin was kept in the one-frame tracking window (design review R45 and
 R46). In variant S every run of the 1.6 Gbit/s, random-start, lost-sync,
-asymmetry and blank tests locked in time without a slip, every slip run
+asymmetry and blank tests locked within its bound without a slip (the
+blank run of seed 1903 at +4% first at bit 9,755), every slip run
 passed, and 39 of 40 runs passed at 1.2 and at 0.8 Gbit/s (seed 409 is
 late and seed 505 slips, as before). In variant A every lock run locked and 9 of 10 slip runs relocked
 within 8,000 bits. The margin costs a frame in some runs. The slowest is
