@@ -120,21 +120,24 @@ class WindowMax:
         self.narrow = 0
         self.last = 0
         self.tie = 0
+        self.bnext = 0  # the pair after the best was ineligible
         self.runner = 0
         self.rtotal = 0
         self.rdist = 0
         self.rwide = 0
+        self.rnext = 0
         self.defect = 0
 
     def age(self):
         self.dist = min(self.dist + 32, DIST_MAX)
         self.rdist = min(self.rdist + 32, DIST_MAX)
 
-    def _second(self, rank, total, dist, wide):
+    def _second(self, rank, total, dist, wide, after=0):
         self.runner = rank
         self.rtotal = total
         self.rdist = dist
         self.rwide = wide
+        self.rnext = after
 
     def enter(self, pair, wide, narrow):
         total, distance, _, _, neighbour = pair
@@ -147,7 +150,8 @@ class WindowMax:
         if rank > self.rank or tie:
             self.tie = int(tie)
             if not beside:
-                self._second(self.rank, self.best, self.dist, self.wide)
+                self._second(self.rank, self.best, self.dist, self.wide, self.bnext)
+            self.bnext = 0
             self.best = total
             self.rank = rank
             self.dist = distance
@@ -157,6 +161,14 @@ class WindowMax:
             return
         if not beside and rank > self.runner:
             self._second(rank, total, distance, wide)
+        self.last = 0
+
+    def refuse(self, neighbour):
+        """An ineligible pair. When it shares a run with the best pair, that
+        run read over the limit, as the second 9T of a sync can, and the best
+        is then likely the 8T-9T pair one run before the sync."""
+        if neighbour and self.last:
+            self.bnext = 1
         self.last = 0
 
     def accepted(self, margin, flock):
@@ -171,8 +183,11 @@ class WindowMax:
                     and FRAME - PAIR_TOL <= gap <= FRAME + PAIR_TOL)
 
     def candidates(self):
-        """Distance and wide flag of the best pair and of the runner-up."""
-        return ((self.dist, self.wide), (self.rdist, self.rwide))
+        """Distance and wide flag of the best pair and of the runner-up. A
+        pair followed by an ineligible neighbour is kept as not wide, which
+        keeps it out of the cross-window rule."""
+        return ((self.dist, int(self.wide and not self.bnext)),
+                (self.rdist, int(self.rwide and not self.rnext)))
 
 
 class TimingLoop:
@@ -302,8 +317,8 @@ class TimingLoop:
                 self.swords = 0
                 later = None
                 winner = window.accepted(f["sync_margin"], flock_before)
-                follows = None if winner else self._cross_window()
-                if winner:
+                follows = self._cross_window(winner)
+                if follows is None and winner:
                     later = window.dist
                 elif follows is None and window.two_syncs():
                     # The margin fails on two syncs, and the later one
@@ -406,17 +421,17 @@ class TimingLoop:
         span implies, with 1/128 for 144/15456."""
         return total - SYNC_TOTAL - (span >> (7 + frames_log2))
 
-    def _cross_window(self):
+    def _cross_window(self, winner):
         """(total, distance, span) of the first candidate of this search
         window that lies one frame after a candidate of the last one with a
         total that fits the spacing, or None. The candidates of the last
-        window were stored SEARCH_SPAN earlier. Only a window without an
-        accepted winner asks."""
+        window were stored SEARCH_SPAN earlier. An accepted winner is the
+        only candidate of its window."""
         if self.previous is None:
             return None
         window = self.window
         current = ((window.best, window.dist, window.wide), (window.rtotal, window.rdist, window.rwide))
-        for total, dist, wide in current:
+        for total, dist, wide in current[: 1 if winner else 2]:
             if dist > FRAME:
                 # The next sync may already have passed, and the tracking
                 # window would close under the pending correction.
@@ -442,7 +457,7 @@ class TimingLoop:
         if eligible:
             self.window.enter(pair, wide, narrow)
         else:
-            self.window.last = 0
+            self.window.refuse(pair[4])
 
     def _confirmed(self, t, pos, span, plock_now):
         """A confirmed sync. Returns the fine event error or None."""

@@ -202,6 +202,47 @@ def test_balanced_sync_outranks_a_longer_pair_with_a_merged_run():
     assert tie.accepted(0, 0)
 
 
+def test_best_followed_by_an_ineligible_neighbour_is_flagged():
+    window = WindowMax()
+    window.enter(_pair(120), 1, 0)
+    window.enter(_runs(64, 72, dist=300), 1, 0)  # 8T-9T, rank 264
+    window.refuse(1)  # the sync with its second run over the limit
+    assert (window.best, window.bnext, window.last, window.rnext) == (136, 1, 0, 0)
+    assert window.candidates() == ((300, 0), (50, 1))
+    # A longer pair apart from it takes the best, and the flag goes with
+    # the old best to the runner-up
+    window.enter(_runs(67, 66, dist=100), 1, 0)  # rank 265
+    assert (window.best, window.bnext, window.runner, window.rdist, window.rnext) == (133, 0, 264, 300, 1)
+    assert window.candidates() == ((100, 1), (300, 0))
+    # A runner-up entered on its own rank carries no flag
+    window.enter(_runs(66, 66, dist=80), 1, 0)  # rank 264, not above the runner-up
+    assert window.rnext == 1
+    window.enter(_runs(66, 67, dist=60), 1, 0)  # rank 265 ties the best, not beside
+    assert (window.best, window.runner, window.rdist, window.rnext) == (133, 265, 60, 0)
+    window.reset()
+    assert (window.bnext, window.rnext) == (0, 0)
+
+
+def test_flag_needs_the_neighbour_of_the_best():
+    # An ineligible pair that shares no run with the best
+    window = WindowMax()
+    window.enter(_runs(64, 72, dist=300, neighbour=1), 1, 0)
+    window.refuse(0)
+    assert window.bnext == 0 and window.candidates()[0] == (300, 1)
+    # A pair between the best and the ineligible one
+    window = WindowMax()
+    window.enter(_runs(64, 72, dist=300, neighbour=1), 1, 0)
+    window.enter(_runs(72, 60, dist=230, neighbour=1), 1, 0)  # beside, rank 252
+    window.refuse(1)
+    assert (window.bnext, window.runner) == (0, 0)
+    # A neighbour that becomes the best clears the flag of the new best
+    window = WindowMax()
+    window.enter(_runs(64, 70, dist=300, neighbour=1), 1, 0)  # rank 262
+    window.refuse(1)
+    window.enter(_runs(72, 72, dist=100), 1, 1)
+    assert (window.bnext, window.rnext, window.runner) == (0, 1, 262)
+
+
 def test_acceptance_needs_the_margin_the_runs_and_no_defect():
     window = WindowMax()
     window.enter(_pair(144), 1, 0)
@@ -502,18 +543,66 @@ def test_lost_window_with_the_pair_beside_the_sync():
     assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist - 15456, 72)
 
 
+def _flagged_window(loop, neighbour=1, rival=(64, 64)):
+    """First search window of seed 1903 at +4%: the 8T-9T pair one run
+    before the sync is the best, and the sync itself is ineligible because
+    its second run reads over RUN_HI (84). Margin 264 - 256 = 8."""
+    loop.window.reset()
+    loop._enter(_runs(64, 72, 1964, neighbour=1))
+    loop._enter(_runs(72, 95, 1900, neighbour=neighbour))
+    loop._enter(_runs(*rival, 11603))
+    loop.swords = 512
+    loop._sync_timing(None, 0, 0, 0)
+    assert loop.refok == 0
+
+
+def test_flagged_candidate_is_kept_from_the_cross_window_rule():
+    # Second window: the sync one frame after the stored pair, with span =
+    # 1996 + 16384 - 3447 - 15456 = -523 and dev = 146 - 144 + 5 = 7, and a
+    # rival of rank 277 against 290, so no winner.
+    second = [(_runs(72, 74, 3415), 1), (_runs(70, 69, 9000), 1)]
+    loop = TimingLoop()
+    _flagged_window(loop)
+    assert loop.previous == ((1996, 0), (11635, 1))
+    event = _close_search(loop, second)
+    assert (loop.refok, loop.flock, event) == (0, 0, None)
+    assert loop.previous == ((3447, 1), (9032, 1))
+    # Without the flag the same pair confirms one run off
+    loop = TimingLoop()
+    _flagged_window(loop, neighbour=0)
+    assert loop.previous == ((1996, 1), (11635, 1))
+    event = _close_search(loop, second)
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, 3447 - 15456, -523)
+    # A clear sync winner (lead 290 - 256 = 34) becomes the reference
+    loop = TimingLoop()
+    _flagged_window(loop)
+    event = _close_search(loop, [(_runs(72, 74, 3415), 1), (_runs(64, 64, 9000), 1)])
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 0, 3447 - 15456, None)
+
+
+def test_flagged_runner_up_is_kept_from_the_cross_window_rule():
+    # A data pair of rank 265 after the flag moves the 8T-9T pair to the
+    # runner-up slot with its flag, and a lead of 1 gives no winner
+    loop = TimingLoop()
+    _flagged_window(loop, rival=(67, 66))
+    assert loop.previous == ((11635, 1), (1996, 0))
+    # The sync follows the stored runner-up as above, and the stored best
+    # lies 1996 + 16384 - 3447 - 15456 + 9639 = 9116 off
+    event = _close_search(loop, [(_runs(72, 74, 3415), 1), (_runs(70, 69, 9000), 1)])
+    assert (loop.refok, loop.flock, event) == (0, 0, None)
+
+
 def test_order_of_winner_cross_window_and_two_syncs():
     dist = 1996 + 16384 - 15456 - 32
     loop = TimingLoop()
     _lost_window(loop)
     _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(76, 76, 9000), 1)])
     assert (loop.refok, loop.flock, loop.tsync) == (1, 0, 9032 - 15456)  # the winner by rank
-    # A winner one frame after a stored candidate is a reference, not a sync
+    # A winner one frame after a stored candidate confirms
     loop = TimingLoop()
     _lost_window(loop)
     event = _close_search(loop, [(_runs(76, 75, dist), 1), (_runs(70, 70, 9000), 1)])
-    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 0, dist + 32 - 15456, None)
-    assert loop.previous is None
+    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, dist + 32 - 15456, None)
     # The sync one frame after the stored one, and a wide data pair one frame
     # before it that would pass as a second sync
     loop = TimingLoop()
@@ -524,35 +613,6 @@ def test_order_of_winner_cross_window_and_two_syncs():
     loop = TimingLoop()
     _close_search(loop, [(_runs(72, 72, dist), 1), (_runs(72, 71, dist + 15000), 1)])
     assert (loop.refok, loop.flock, loop.tsync) == (1, 0, dist + 32 - 15456)
-
-
-def test_clear_winner_is_taken_ahead_of_the_cross_window_rule():
-    # Seed 1903 at +4%: the stored best is the 8T-9T pair one run before the
-    # sync. The clear sync of this window follows it with span 1996 + 16384 -
-    # 3447 - 15456 = -523 and dev = 146 - 144 - (-523 >> 7) = 7, which the
-    # cross-window rule would take as a fine event of -523.
-    loop = TimingLoop()
-    _lost_window(loop)
-    event = _close_search(loop, [(_runs(72, 74, 3415), 1), (_runs(64, 64, 9000), 1)])
-    assert (loop.refok, loop.flock, loop.second, event) == (1, 0, 0, None)
-    assert loop.accepted == (146, 3447) and loop.tsync == 3447 - 15456
-    assert loop.previous is None and loop.adj_wait == 0
-    # With a lead of 7 eighths there is no winner, and the same pair follows
-    loop = TimingLoop()
-    _lost_window(loop)
-    event = _close_search(loop, [(_runs(72, 74, 3415), 1), (_runs(70, 69, 9000), 1)])
-    assert (loop.refok, loop.flock, event) == (1, 1, -523)
-    assert loop.tsync == 3447 - 15456
-
-
-def test_cross_window_takes_the_runner_up_without_a_winner():
-    # The best of this window follows nothing. The runner-up lies one frame
-    # after the stored sync: span = 1996 + 16384 - 2924 - 15456 = 0.
-    loop = TimingLoop()
-    _lost_window(loop)
-    event = _close_search(loop, [(_runs(73, 72, 6000), 1), (_runs(72, 72, 2892), 1)])
-    assert (loop.refok, loop.flock, loop.tsync, event) == (1, 1, 2924 - 15456, None)
-    assert loop.accepted == (144, 2924)
 
 
 def test_tracking_window_takes_pairs_within_its_width_only():
