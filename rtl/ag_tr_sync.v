@@ -135,10 +135,12 @@ module ag_tr_sync (
   reg                       tr_bnarrow_q;
   reg                       tr_blast_q;  // the best pair is the last pair formed
   reg                       tr_btie_q;  // the best pair ties with its neighbour
+  reg                       tr_bnext_q;  // the pair after the best was ineligible
   reg        [  RANK_W-1:0] tr_runner_q;  // rank of the runner-up
   reg        [ TOTAL_W-1:0] tr_rtotal_q;
   reg        [  DIST_W-1:0] tr_rdist_q;
   reg                       tr_rwide_q;
+  reg                       tr_rnext_q;
   reg                       tr_wdef_q;
 
   // CANDIDATES OF THE LAST SEARCH WINDOW
@@ -285,8 +287,8 @@ module ag_tr_sync (
   );
   assign tr_cross_best = tr_follow_bb || tr_follow_br;
 
-  // An accepted winner is the reference, so the rule runs only without one.
-  assign tr_cross = tr_prev_q && !tr_winner && (tr_cross_best || tr_follow_rb || tr_follow_rr);
+  // An accepted winner is the only candidate of its window.
+  assign tr_cross = tr_prev_q && (tr_cross_best || (!tr_winner && (tr_follow_rb || tr_follow_rr)));
   assign tr_cross_span = tr_follow_bb ? tr_span_bb : tr_follow_br ? tr_span_br
       : tr_follow_rb ? tr_span_rb : tr_span_rr;
   assign tr_cross_dist = tr_cross_best ? tr_dist_aged : tr_rdist_aged;
@@ -526,15 +528,18 @@ module ag_tr_sync (
   wire        [TOTAL_W-1:0] tr_base_rtotal;
   wire        [ DIST_W-1:0] tr_base_rdist;
   wire                      tr_base_rwide;
+  wire                      tr_base_rnext;
   wire        [ DIST_W-1:0] tr_base_dist;
   wire                      tr_base_wide;
   wire                      tr_base_narrow;
   wire                      tr_base_last;
   wire                      tr_base_tie;
+  wire                      tr_base_bnext;
   wire                      tr_base_wdef;
   wire                      tr_beside;
   wire                      tr_tie;
   wire                      tr_greater;
+  wire                      tr_refuse;
 
   assign tr_closed = tr_search_close || tr_track_close;
   assign tr_pair_span = tr_time_q - $signed({{(TIME_W - PDIST_W) {1'b0}}, tr_pair_dist_s3});
@@ -549,17 +554,24 @@ module ag_tr_sync (
   assign tr_base_rtotal = tr_fresh ? {TOTAL_W{1'b0}} : tr_rtotal_q;
   assign tr_base_rdist = tr_fresh ? {DIST_W{1'b0}} : tr_rdist_aged;
   assign tr_base_rwide = !tr_fresh && tr_rwide_q;
+  assign tr_base_rnext = !tr_fresh && tr_rnext_q;
   assign tr_base_dist = tr_fresh ? {DIST_W{1'b0}} : tr_dist_aged;
   assign tr_base_wide = !tr_fresh && tr_bwide_q;
   assign tr_base_narrow = !tr_fresh && tr_bnarrow_q;
   assign tr_base_last = !tr_fresh && tr_blast_q;
   assign tr_base_tie = !tr_fresh && tr_btie_q;
+  assign tr_base_bnext = !tr_fresh && tr_bnext_q;
   assign tr_base_wdef = !tr_fresh && tr_wdef_q;
   assign tr_beside = tr_pair_neighbour_s3 && tr_base_last;
   // A tie between neighbours keeps the later pair, since the run before a
   // sync is mostly 8T, and leaves the window without a clear winner.
   assign tr_tie = tr_beside && (tr_pair_rank_s3 == tr_base_rank);
   assign tr_greater = (tr_pair_rank_s3 > tr_base_rank) || tr_tie;
+  // A neighbour over the run limit after the best is mostly the sync itself,
+  // so the best is the 8T-9T pair one run early and is kept from the
+  // cross-window rule.
+  assign tr_refuse = tr_pair_s3 && !tr_pair_eligible_s3 && tr_beside &&
+      (!tr_refok_q || tr_in_window);
 
   reg [TOTAL_W-1:0] tr_best_next;
   reg [ RANK_W-1:0] tr_brank_next;
@@ -567,11 +579,13 @@ module ag_tr_sync (
   reg [TOTAL_W-1:0] tr_rtotal_next;
   reg [ DIST_W-1:0] tr_rdist_next;
   reg               tr_rwide_next;
+  reg               tr_rnext_next;
   reg [ DIST_W-1:0] tr_bdist_next;
   reg               tr_bwide_next;
   reg               tr_bnarrow_next;
   reg               tr_blast_next;
   reg               tr_btie_next;
+  reg               tr_bnext_next;
   reg               tr_wdef_next;
 
   always @(*) begin
@@ -581,11 +595,13 @@ module ag_tr_sync (
     tr_rtotal_next  = tr_base_rtotal;
     tr_rdist_next   = tr_base_rdist;
     tr_rwide_next   = tr_base_rwide;
+    tr_rnext_next   = tr_base_rnext;
     tr_bdist_next   = tr_base_dist;
     tr_bwide_next   = tr_base_wide;
     tr_bnarrow_next = tr_base_narrow;
     tr_blast_next   = tr_base_last && !tr_pair_s3;
     tr_btie_next    = tr_base_tie;
+    tr_bnext_next   = tr_base_bnext || tr_refuse;
     tr_wdef_next    = tr_base_wdef;
 
     if (tr_enter) begin
@@ -597,17 +613,20 @@ module ag_tr_sync (
         tr_bnarrow_next = tr_pair_narrow_s3;
         tr_blast_next   = 1'b1;
         tr_btie_next    = tr_tie;
+        tr_bnext_next   = 1'b0;
         if (!tr_beside) begin
           tr_runner_next = tr_base_rank;
           tr_rtotal_next = tr_base_best;
           tr_rdist_next  = tr_base_dist;
           tr_rwide_next  = tr_base_wide;
+          tr_rnext_next  = tr_base_bnext;
         end
       end else if (!tr_beside && (tr_pair_rank_s3 > tr_base_runner)) begin
         tr_runner_next = tr_pair_rank_s3;
         tr_rtotal_next = tr_pair_total_s3;
         tr_rdist_next  = {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3};
         tr_rwide_next  = tr_pair_wide_s3;
+        tr_rnext_next  = 1'b0;
       end
     end
 
@@ -678,10 +697,12 @@ module ag_tr_sync (
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
       tr_btie_q       <= 1'b0;
+      tr_bnext_q      <= 1'b0;
       tr_runner_q     <= {RANK_W{1'b0}};
       tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
+      tr_rnext_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
@@ -716,10 +737,12 @@ module ag_tr_sync (
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
       tr_btie_q       <= 1'b0;
+      tr_bnext_q      <= 1'b0;
       tr_runner_q     <= {RANK_W{1'b0}};
       tr_rtotal_q     <= {TOTAL_W{1'b0}};
       tr_rdist_q      <= {DIST_W{1'b0}};
       tr_rwide_q      <= 1'b0;
+      tr_rnext_q      <= 1'b0;
       tr_wdef_q       <= 1'b0;
       tr_adj_err_q    <= {SPAN_W{1'b0}};
       tr_adj_lag_q    <= {LAGGED_W{1'b0}};
@@ -760,10 +783,12 @@ module ag_tr_sync (
         tr_bnarrow_q <= 1'b0;
         tr_blast_q   <= 1'b0;
         tr_btie_q    <= 1'b0;
+        tr_bnext_q   <= 1'b0;
         tr_runner_q  <= {RANK_W{1'b0}};
         tr_rtotal_q  <= {TOTAL_W{1'b0}};
         tr_rdist_q   <= {DIST_W{1'b0}};
         tr_rwide_q   <= 1'b0;
+        tr_rnext_q   <= 1'b0;
         tr_wdef_q    <= 1'b0;
       end else begin
         tr_best_q    <= tr_best_next;
@@ -773,19 +798,22 @@ module ag_tr_sync (
         tr_bnarrow_q <= tr_bnarrow_next;
         tr_blast_q   <= tr_blast_next;
         tr_btie_q    <= tr_btie_next;
+        tr_bnext_q   <= tr_bnext_next;
         tr_runner_q  <= tr_runner_next;
         tr_rtotal_q  <= tr_rtotal_next;
         tr_rdist_q   <= tr_rdist_next;
         tr_rwide_q   <= tr_rwide_next;
+        tr_rnext_q   <= tr_rnext_next;
         tr_wdef_q    <= tr_wdef_next;
       end
 
       tr_prev_q <= tr_prev_next;
+      // A flagged candidate is kept as not wide.
       if (tr_prev_keep) begin
         tr_prev_bdist_q <= tr_dist_aged;
-        tr_prev_bwide_q <= tr_bwide_q;
+        tr_prev_bwide_q <= tr_bwide_q && !tr_bnext_q;
         tr_prev_rdist_q <= tr_rdist_aged;
-        tr_prev_rwide_q <= tr_rwide_q;
+        tr_prev_rwide_q <= tr_rwide_q && !tr_rnext_q;
       end
       if (tr_event) begin
         tr_adj_err_q <= tr_err[SPAN_W-1:0];

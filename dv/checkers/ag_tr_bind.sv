@@ -71,6 +71,8 @@ bind ag_tr ag_tr_chk #(
     .tr_prev_rwide      (u_sync.tr_prev_rwide_q),
     .tr_bnarrow         (u_sync.tr_bnarrow_q),
     .tr_btie            (u_sync.tr_btie_q),
+    .tr_bnext           (u_sync.tr_bnext_q),
+    .tr_rnext           (u_sync.tr_rnext_q),
     .tr_wdef            (u_sync.tr_wdef_q),
     .tr_search_close    (u_sync.tr_search_close),
     .tr_track_close     (u_sync.tr_track_close),

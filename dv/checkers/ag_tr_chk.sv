@@ -71,6 +71,8 @@ module ag_tr_chk #(
     input logic tr_prev_rwide,
     input logic tr_bnarrow,
     input logic tr_btie,
+    input logic tr_bnext,
+    input logic tr_rnext,
     input logic tr_wdef,
     input logic tr_search_close,
     input logic tr_track_close,
@@ -453,8 +455,20 @@ module ag_tr_chk #(
   logic cross_br;
   logic cross_rb;
   logic cross_rr;
-  logic cross_found;
   logic cross_rule;
+  logic kept_bwide_q;
+  logic kept_rwide_q;
+  logic kept_bnext_q;
+  logic kept_rnext_q;
+  logic prev_bfree;
+  logic prev_rfree;
+  logic prev_bflagged;
+  logic prev_rflagged;
+  logic flagged_bb;
+  logic flagged_br;
+  logic flagged_rb;
+  logic flagged_rr;
+  logic flagged_take;
   int   cross_at;
   int   cross_span;
   logic search_none;
@@ -481,20 +495,58 @@ module ag_tr_chk #(
   assign fine_dead = 4 * int'(regs_lock_cfg[31:28]);
   assign two_rule = !tr_wdef && tr_bwide && tr_rwide && sync_gap >= FRAME - PAIR_TOL &&
       sync_gap <= FRAME + PAIR_TOL;
+
+  // The wide bits and flags of the candidates that the last search window
+  // kept, taken here from the window registers at its close.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_bwide_q <= 1'b0;
+      kept_rwide_q <= 1'b0;
+      kept_bnext_q <= 1'b0;
+      kept_rnext_q <= 1'b0;
+    end else if (sync_word && tr_search_close) begin
+      kept_bwide_q <= tr_bwide;
+      kept_rwide_q <= tr_rwide;
+      kept_bnext_q <= tr_bnext;
+      kept_rnext_q <= tr_rnext;
+    end
+  end
+
+  assign prev_bfree = kept_bwide_q && !kept_bnext_q;
+  assign prev_rfree = kept_rwide_q && !kept_rnext_q;
+  assign prev_bflagged = kept_bwide_q && kept_bnext_q;
+  assign prev_rflagged = kept_rwide_q && kept_rnext_q;
+
   assign cross_bb = follows(
-      int'(tr_prev_bdist), tr_prev_bwide, best_at, tr_bwide, int'(tr_best), total_tol
+      int'(tr_prev_bdist), prev_bfree, best_at, tr_bwide, int'(tr_best), total_tol
   );
   assign cross_br = follows(
-      int'(tr_prev_rdist), tr_prev_rwide, best_at, tr_bwide, int'(tr_best), total_tol
+      int'(tr_prev_rdist), prev_rfree, best_at, tr_bwide, int'(tr_best), total_tol
   );
   assign cross_rb = follows(
-      int'(tr_prev_bdist), tr_prev_bwide, runner_at, tr_rwide, int'(tr_rtotal), total_tol
+      int'(tr_prev_bdist), prev_bfree, runner_at, tr_rwide, int'(tr_rtotal), total_tol
   );
   assign cross_rr = follows(
-      int'(tr_prev_rdist), tr_prev_rwide, runner_at, tr_rwide, int'(tr_rtotal), total_tol
+      int'(tr_prev_rdist), prev_rfree, runner_at, tr_rwide, int'(tr_rtotal), total_tol
   );
-  assign cross_found = tr_prev && (cross_bb || cross_br || cross_rb || cross_rr);
-  assign cross_rule = !tr_winner && cross_found;
+  assign cross_rule = tr_prev && (cross_bb || cross_br || (!tr_winner && (cross_rb || cross_rr)));
+
+  // The same rule with the flagged candidates only
+  assign flagged_bb = follows(
+      int'(tr_prev_bdist), prev_bflagged, best_at, tr_bwide, int'(tr_best), total_tol
+  );
+  assign flagged_br = follows(
+      int'(tr_prev_rdist), prev_rflagged, best_at, tr_bwide, int'(tr_best), total_tol
+  );
+  assign flagged_rb = follows(
+      int'(tr_prev_bdist), prev_bflagged, runner_at, tr_rwide, int'(tr_rtotal), total_tol
+  );
+  assign flagged_rr = follows(
+      int'(tr_prev_rdist), prev_rflagged, runner_at, tr_rwide, int'(tr_rtotal), total_tol
+  );
+  assign flagged_take = tr_prev && (flagged_bb || flagged_br ||
+      (!tr_winner && (flagged_rb || flagged_rr)));
+
   assign cross_at = (cross_bb || cross_br) ? best_at : runner_at;
   assign cross_span = cross_bb ? span_of(
       int'(tr_prev_bdist), best_at
@@ -531,14 +583,16 @@ module ag_tr_chk #(
       later_at
   ) - FRAME + 32) && tr_brank == 0 && !tr_prev);
 
-  // A clear winner becomes the reference even when a candidate follows,
-  // and the stored candidates are dropped.
   ap_winner_without_cross_window :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && tr_winner |=>
-      tr_refok && !tr_freq_lock && !tr_prev && !tr_event_s4 && tr_time == TIME_W'($past(
-      best_at
-  ) - FRAME + 32));
+      sync_word && tr_search_close && tr_winner && !cross_rule |=> tr_refok && !tr_freq_lock);
+
+  // A candidate whose next pair was ineligible is never the earlier sync of
+  // the cross-window rule, so without another candidate that follows the
+  // close sets no frequency lock.
+  ap_flagged_candidate_never_taken :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && flagged_take && !cross_rule |=> !tr_freq_lock);
 
   ap_search_without_sync_keeps_its_candidates :
   assert property (@(posedge clk) disable iff (!active)
@@ -548,9 +602,9 @@ module ag_tr_chk #(
   )) && tr_prev_rdist == DIST_W'($past(
       runner_at
   )) && tr_prev_bwide == $past(
-      tr_bwide
+      tr_bwide && !tr_bnext
   ) && tr_prev_rwide == $past(
-      tr_rwide
+      tr_rwide && !tr_rnext
   ));
 
   ap_search_without_sync_after_a_defect :
@@ -622,10 +676,9 @@ module ag_tr_chk #(
   cover property (@(posedge clk) disable iff (!active)
       sync_word && tr_search_close && !tr_winner && !cross_rule && two_rule ##1 tr_refok);
 
-  // A clear winner taken over a candidate that follows a stored one
   cp_cross_window_winner :
   cover property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && tr_winner && cross_found);
+      sync_word && tr_search_close && tr_winner && cross_rule);
 
   cp_cross_window_best :
   cover property (@(posedge clk) disable iff (!active)
@@ -634,6 +687,10 @@ module ag_tr_chk #(
   cp_cross_window_runner :
   cover property (@(posedge clk) disable iff (!active)
       sync_word && tr_search_close && cross_rule && !cross_bb && !cross_br);
+
+  // The pair after the best was ineligible when the search window closes
+  cp_search_flagged_best :
+  cover property (@(posedge clk) disable iff (!active) sync_word && tr_search_close && tr_bnext);
 
   cp_search_candidates_kept :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_prev));
