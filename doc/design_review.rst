@@ -12,6 +12,7 @@ way and gave R27 to R31, and the ranking of the pairs with the cross-window
 rule gave R32 to R40. The lock misses left after that were traced in the
 model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
+The review of the first fixes for those two slips gave R47 to R49.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -384,11 +385,11 @@ of them pass.
      - Before frequency lock the two-frame tracking window no longer
        needs the margin, and ``dev`` alone screens its winner (the
        one-frame window did the same until R46). A lost first search
-       window costs no frame when the second holds its sync without a
-       clear winner, and one frame with a clear winner (R45). The second
-       search window in which nothing
-       follows is stated in the separation budget of the timing notes,
-       without a measured rate.
+       window costs no frame when the second holds its sync, with or
+       without a clear winner, unless its best is marked by ``bnext``
+       (R45). The second search window in which nothing follows is
+       stated in the separation budget of the timing notes, without a
+       measured rate.
      - ``test_tracking_window_waives_the_margin_only_in_the_two_frame_window``,
        ``ap_confirm_needs_winner``, ``test-lock_random_start``,
        ``test-model-targets``, ``test-lock_random_start_1600`` (channel
@@ -485,16 +486,19 @@ of them pass.
        the loop locks about 0.45% off and slips 18 bits after lock, so
        data is passed as good.
      - high
-     - The cross-window rule runs only in a search window without an
-       accepted winner. A clear winner becomes the reference and the
-       stored candidates are dropped. The run has no slip. Its first
+     - A best pair whose neighbour after it is ineligible is marked
+       (``bnext``, and ``rnext`` once it moves to the runner-up slot), and
+       a marked candidate is stored as not wide, so the cross-window rule
+       never takes it as the earlier pair. The clear sync of the second
+       window becomes the reference, and the run has no slip. Its first
        tracking window fails ``dev`` by one eighth (147 eighths at a span
        of -590), so lock comes from the two-frame window at bit 9,712 in
        the model, and the first locked beat of the testbench is at bit
        9,755. That is past 8,000 bits, which the test does not bound
        before the blank.
-     - ``test_clear_winner_is_taken_ahead_of_the_cross_window_rule``,
-       ``ap_winner_without_cross_window``, ``cp_cross_window_winner``,
+     - ``test_flagged_candidate_is_kept_from_the_cross_window_rule``,
+       ``test_flagged_runner_up_is_kept_from_the_cross_window_rule``,
+       ``ap_flagged_candidate_never_taken``, ``cp_search_flagged_best``,
        ``test-lock_after_blank``
    * - R46
      - Channel seed 7108 at 1.6 Gbit/s and +4%, random start at bit
@@ -514,3 +518,47 @@ of them pass.
      - ``test_tracking_window_waives_the_margin_only_in_the_two_frame_window``,
        ``ap_confirm_needs_winner``, ``test-lock_random_start_1600``,
        ``test-model-targets``
+   * - R47
+     - The first fix of R45 ran the cross-window rule only in a search
+       window without an accepted winner, and still took the stored pair
+       one run off whenever the second window had no clear winner. Seed
+       1903 at +4% with enable at edge 38: the first window stores the
+       8T-9T pair (136, lead 11) and the sync pair is ineligible. In the
+       second window the sync (rank 277) leads a data pair (rank 265) by
+       12, so there is no winner, and the rule takes the sync against the
+       stored pair with a span of -524 where the channel gives -590. The
+       same take occurs at enable edges 44, 46, 48, 54, 58 and 68.
+     - high
+     - That fix is withdrawn and the cross-window rule is tried ahead of
+       the winner again. The mark of R45 keeps the stored pair out of the
+       rule whether the second window has a winner or not. A model run with
+       the mark on the best pair only, and without the first fix, removed
+       every such take over enable edges 20 to 70 of seed 1903 and kept
+       the correct takes at -4%.
+     - ``test_flagged_candidate_is_kept_from_the_cross_window_rule``,
+       ``ap_flagged_candidate_never_taken``, ``test-lock_after_blank``
+   * - R48
+     - The first fix of R45 added 2,100 to 2,400 bits to lock in every run
+       where a lost first search window was followed by a clear winner (9
+       of 183 model runs of variant S, for example seed 1708 at -4% from
+       4,575 to 6,965 bits), which left less than 1,100 bits to the 8,000
+       bit target.
+     - medium
+     - That fix is withdrawn (R47). The mark of R45 acts only on a stored
+       candidate whose next pair was ineligible. In the model the mark on
+       the best pair only changed nothing in the other 182 runs.
+     - ``test-model-targets``, ``test-lock_1600``, ``test-lock_1200``,
+       ``test-lock_random_start``
+   * - R49
+     - A tie between neighbours still feeds the cross-window rule with no
+       margin. Runs of 70, 66 and 70 eighths give the sync (70, 66) and the
+       pair after it (66, 70) the same rank of 268. The later pair is kept,
+       the window has no winner, and the rule can confirm that pair against
+       the sync of the last window with a span about 72 eighths off, which
+       ``dev`` cannot see.
+     - low
+     - Accepted. Neither the mark of R45, which needs an ineligible
+       neighbour, nor the tie rule, which only denies the winner, covers
+       it. It needs two neighbour ranks exactly equal, and it was not
+       seen in 245 model runs of both variants.
+     - None

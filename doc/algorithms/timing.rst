@@ -249,6 +249,10 @@ Window maximum
      - 0, 1
      - 0
      - it ties in rank with the neighbour before it
+   * - ``bnext``
+     - 0, 1
+     - 0
+     - its neighbour after it was ineligible
    * - ``runner``
      - 0 to 352
      - 0
@@ -262,6 +266,10 @@ Window maximum
      - 0, 1
      - 0
      - the runs of the runner-up are wide
+   * - ``rnext``
+     - 0, 1
+     - 0
+     - ``bnext`` of the runner-up, kept from when it was ``best``
    * - ``wdef``
      - 0, 1
      - 0
@@ -273,13 +281,17 @@ An eligible pair with rank *v* that enters the window is a neighbour of
 
 - If ``v > brank``, or ``v = brank`` and the pair is a neighbour of
   ``best``: ``btie = 1`` in the second case and 0 otherwise, ``runner =
-  brank``, ``rdist = bdist`` and ``rwide =
-  bwide`` unless the pair is a neighbour of ``best``, and ``brank = v``,
-  ``best``, ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast =
-  1``.
+  brank``, ``rdist = bdist``, ``rwide = bwide`` and ``rnext = bnext``
+  unless the pair is a neighbour of ``best``, and ``brank = v``, ``best``,
+  ``bdist = d``, ``bwide``, ``bnarrow`` from the pair, ``blast = 1``,
+  ``bnext = 0``.
 - Otherwise, if ``v > runner`` and the pair is not a neighbour of
-  ``best``, ``runner = v``, ``rdist = d`` and ``rwide`` from the pair.
-  ``blast = 0`` in either case.
+  ``best``, ``runner = v``, ``rdist = d``, ``rwide`` from the pair and
+  ``rnext = 0``. ``blast = 0`` in either case.
+
+An ineligible pair that step 5 of the sync timing would enter stays out
+of the window, and sets ``bnext = 1`` when it is a neighbour of ``best``
+(``chain = 1`` before step 3b and ``blast = 1``).
 
 Every pair formed that does not become ``best`` clears ``blast``, whether
 it enters the window or not. A pair that shares a run with the winner is
@@ -291,10 +303,19 @@ last data run of a frame is 8T in about 60% of frames, while the run after
 the sync is an ordinary data run. Any other tie gives ``runner = brank``
 and no accepted winner.
 
+``bnext`` marks a ``best`` whose next run read over the run limit. That
+run is most often the second 9T of the sync itself, so ``best`` is then the
+8T-9T pair one run before the sync, and the cross-window rule must not
+take it (below). The runner-up keeps the mark in ``rnext`` when a longer
+pair takes ``best``, because its next run is the same. A pair entered
+directly as runner-up is not marked, since ``blast`` follows ``best``
+only. The mark has no other effect on the window.
+
 ``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
 at every word, ahead of the decision. A window *resets* by setting
-``best``, ``brank``, ``btie``, ``bdist``, ``runner``, ``rtotal``,
-``rdist``, ``rwide``, ``bwide``, ``bnarrow``, ``blast`` and ``wdef`` to 0.
+``best``, ``brank``, ``btie``, ``bnext``, ``bdist``, ``runner``,
+``rtotal``, ``rdist``, ``rwide``, ``rnext``, ``bwide``, ``bnarrow``,
+``blast`` and ``wdef`` to 0.
 
 The winner of a window is *accepted* when
 
@@ -306,8 +327,8 @@ The winner of a window is *accepted* when
 with ``flock`` before the word. The two-frame tracking window drops the
 margin from this test (step 2 of the sync timing). A window without an
 accepted winner gives no sync, except for a search window that finds its
-sync one frame after a candidate of the search window before it (below) or
-that holds two syncs, tried in that order. This covers a blank, a defect, a
+sync one frame after a candidate of the search window before it (below),
+which comes first, or that holds two syncs. This covers a blank, a defect, a
 window that missed its sync and a window of heavy noise. The total of the
 winner, not its rank, is checked against the spacing (``dev`` in the sync
 timing).
@@ -356,7 +377,8 @@ best pair and runner-up:
    * - ``pbwide``, ``prwide``
      - 0, 1
      - 0
-     - ``bwide`` and ``rwide`` of that window at its close
+     - ``bwide AND NOT bnext`` and ``rwide AND NOT rnext`` of that window
+       at its close
 
 The window itself also keeps the total of its runner-up (``rtotal``, 0 to
 176, start 0), which is set with ``runner`` and reset with the window. At
@@ -377,22 +399,24 @@ A candidate more than a frame back is left out, because the sync after it
 may already have passed and its tracking window would close while the
 correction of the fine event is still due.
 
-The rule runs only when the current window has no accepted winner. A clear
-winner becomes the reference as in step 1 of the sync timing, and the
-stored candidates are dropped, even when a candidate follows one of them.
-A stored candidate can lie one run off the sync, for example the 8T-9T pair
-before a sync whose second run read over the run limit. Its span is then
-off by a 9T run, about 70 eighths, which moves the expected total by less
-than one eighth, so the test on the total cannot see it, and the fine event
-would leave the loop about 0.45% off. A reference on the clear winner costs
-one frame instead.
+A stored candidate marked by ``bnext`` or ``rnext`` is stored as not
+wide, so it never follows as the earlier pair. Such a candidate is mostly
+the 8T-9T pair one run before a sync whose second run read over the run
+limit. Its span to the next sync is off by that run, about 70 eighths,
+which moves the expected total by less than one eighth, so the test on the
+total cannot see it, and the fine event would leave the loop about 0.45%
+off. With the candidate kept out, a clear winner of the next window becomes
+the reference, which costs one frame, and a window without one stores its
+own candidates. The mark applies to the stored candidates only. A marked
+candidate of the current window can still follow a stored one.
 
-Without an accepted winner the combinations are tried in the order
-(``bdist``, ``pbdist``), (``bdist``, ``prdist``), (``rdist``, ``pbdist``),
-(``rdist``, ``prdist``), so either candidate of the window can be taken.
-The current candidate of the first combination that follows is a confirmed
-sync: ``refok = 1``, ``miss = 0`` and the rules for ``P = 0`` in step 2 of
-the sync timing apply with that ``span`` and the candidate as the winner. So
+The combinations are tried in the order (``bdist``, ``pbdist``),
+(``bdist``, ``prdist``), (``rdist``, ``pbdist``), (``rdist``,
+``prdist``). When the window has an accepted winner only the first two
+are tried, so the rule never passes over a clear winner. The current
+candidate of the first combination that follows is a confirmed sync: ``refok
+= 1``, ``miss = 0`` and the rules for ``P = 0`` in step 2 of the sync
+timing apply with that ``span`` and the candidate as the winner. So
 ``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
 ``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
 correction as for a tracking window. Then ``prev = 0``.
@@ -478,14 +502,13 @@ With a reference held, ``W = 1024 << second`` is the half width of the
 tracking window.
 
 1. Search window (``refok = 0``). When ``swords = 512`` the window closes.
-   If the winner is accepted it becomes the reference: ``refok = 1``,
-   ``second = 0``, ``tsync = bdist - 15456``. Otherwise, if a current
-   candidate follows a previous one (cross-window rule), it is a confirmed
-   sync as that section states. Otherwise, if the window holds two syncs,
-   the later of the two pairs becomes the reference as an accepted winner
-   does, with ``tsync = min(bdist, rdist) - 15456``. The window resets,
-   and ``prev`` is set as the cross-window rule states. Nothing else
-   changes.
+   If a current candidate follows a previous one (cross-window rule), it
+   is a confirmed sync as that section states. Otherwise, if the winner is
+   accepted it becomes the reference: ``refok = 1``, ``second = 0``,
+   ``tsync = bdist - 15456``. Otherwise, if the window holds two syncs,
+   the later of the two pairs becomes the reference in the same way, with
+   ``tsync = min(bdist, rdist) - 15456``. The window resets, and ``prev``
+   is set as the cross-window rule states. Nothing else changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -1205,10 +1228,11 @@ at four start points, the sync led its best rival that shares no run with
 it by less than 8 eighths in 7.7% of windows at +4% and 2.3% at -4% (11.7%
 and 7.2% on the total alone), and was outranked in none of 351 and 348
 windows (4.6% and 0.6% on the total alone). A window lost to the margin
-costs no frame when the next search window finds the sync one frame later
-without a clear winner, because the two syncs then give the fine event at
-its close. A clear winner there becomes the reference, and the fine event
-comes one frame later.
+costs no frame when the next search window finds the sync one frame
+later, whether that window has a clear winner or not, because the two
+syncs then give the fine event at its close. The exception is a lost
+window whose best is marked by ``bnext``, because that best never pairs
+with the next window.
 
 Before frequency lock the one-frame tracking window needs the margin too,
 and a sync lost to it there costs one frame, because the two-frame window,
@@ -1321,21 +1345,24 @@ bits. Seed 5403 relocks at bit 27,847, because its fine events take the
 span as one frame while the reference has run on past missed syncs. The
 model table above was not run again with these rules.
 
-We ran the testbench lock tests of both variants again after the
-cross-window rule was limited to search windows without a winner and the
-margin was kept in the one-frame tracking window (design review R45 and
-R46). In variant S every run of the 1.6 Gbit/s, random-start, lost-sync,
-asymmetry and blank tests locked within its bound without a slip (the
-blank run of seed 1903 at +4% first at bit 9,755), every slip run
-passed, and 39 of 40 runs passed at 1.2 and at 0.8 Gbit/s (seed 409 is
-late and seed 505 slips, as before). In variant A every lock run locked and 9 of 10 slip runs relocked
-within 8,000 bits. The margin costs a frame in some runs. The slowest is
-the random-start run of channel seed 1709 at 1.2 Gbit/s and +4%, whose
-first tracking window lost the sync by one sixteenth of rank (a lead of
-15). The winner of the two-frame window failed ``dev`` (151 eighths,
-``dev`` 13) and became the reference, and the first locked beat came at
-bit 7,938 instead of 4,583.
-The model table above was not run again with these rules.
+We ran the testbench lock tests of both variants again after the margin
+was kept in the one-frame tracking window and the marked candidates were
+kept out of the cross-window rule (design review R45 and R46). In variant
+S every run of the 1.6 Gbit/s (40), random-start (20 at 1.2 and 20 at 1.6
+Gbit/s), lost-sync (20), asymmetry (8) and blank (8) tests locked within
+its bound without a slip, and all 8 slip runs passed. The blank run of
+seed 1903 at +4% first locks at bit 9,755, before the blank. At 1.2 and
+at 0.8 Gbit/s 39 of 40 runs passed (seed 409 is late and seed 505 slips,
+as before). In variant A every run of the lock tests at 0.8, 1.2 and 1.55
+Gbit/s and of the random-start, lost-sync, asymmetry and blank tests
+locked, and 9 of 10 slip runs relocked within 8,000 bits. The margin
+costs a frame in some runs. The slowest is the random-start run of channel
+seed 1709 at 1.2 Gbit/s and +4%, whose first tracking window lost the sync
+by one sixteenth of rank (a lead of 15). The winner of the two-frame
+window failed ``dev`` (151 eighths, ``dev`` 13) and became the reference,
+and the first locked beat came at bit 7,938 instead of 4,583. The model
+table above was not run again with these rules, and ``make
+test-model-targets`` misses the three cases that the README lists.
 
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1410,8 +1437,10 @@ which is why some of these runs are in time in the table above.
        rule paired it with the clear sync of the second window, so the
        spacing read -523 eighths against about -590, and the loop locked
        about 0.45% off and slipped 18 bits after lock.
-     - no slip, the cross-window rule only without a winner (design review
-       R45). The first tracking window fails ``dev`` by one (147 eighths
+     - no slip, a stored pair whose next pair is ineligible is kept out of
+       the cross-window rule (design review R45), and the clear sync of the
+       second window becomes the reference. The first tracking window
+       fails ``dev`` by one (147 eighths
        at a span of -590), so the fine event comes from the two-frame
        window. Lock at 9,712 bits in the model, first locked beat at bit
        9,755 in the testbench, past 8,000 bits (the test bounds only the

@@ -123,8 +123,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s (one run with bit slips after lock) | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
-| The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 19 of 20 (S, one run with bit slips after lock), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
-| The same with extreme asymmetry, and after a 2,000-bit blank | every run | every run in A; in S every asymmetry run and 7 of 8 blank runs (one with bit slips after lock) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
+| The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
+| The same with extreme asymmetry, and after a 2,000-bit blank | every run | every run in both variants, though in S the first lock of seed 1903 at +4%, before the blank, comes at bit 9,755 (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 20 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 9 of 10 in A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
@@ -150,6 +150,7 @@ the build, and the test runner reads this list.
 
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given.
 - `test-lock_800` 1 of 40 runs slips after lock: seed 505 at +4% (enable at edge 25) shows 7 bit slips after the first locked beat at bit 4,657, the first at bit 6,102. The model shows the same slips with every sync rule of this release. Its cause is not traced.
+- The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
 - `test-model-targets` 3 of 195 cases miss: the named cases of seed 409 (`test-lock_1200`), seed 505 (`test-lock_800`) and seed 5403 (`test-va_slip`), each for the cause given under its testbench test.
 - `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 27,847, past the bound of 8,000 bits (1 of 10 runs). A fine event takes its span as one frame, or two, while the reference in phase lock has run on past missed and late syncs (design review R41).
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
