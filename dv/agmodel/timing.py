@@ -185,6 +185,8 @@ class TimingLoop:
     captured the word on adc_data.
     """
 
+    LOCKED_ACQ_STEP = 1  # acquisition shifts added in phase lock
+
     def __init__(
         self,
         loop_gain=C.LOOP_GAIN_RESET,
@@ -575,6 +577,7 @@ class TimingLoop:
 
         # Pairs and sync timing
         flock_before = self.flock
+        plock_before = self.plock
         good_before = self.good
         pair = self.pairs.step(defect, positions)
         self._phase_score(score, defect, flock_before)
@@ -586,10 +589,17 @@ class TimingLoop:
         # a correction due there is lost rather than held for the next word.
         due = self._event_steps(event)
 
-        # Loop step with the gear chosen by good before this word
+        # Loop step with the gear chosen by plock and good before this word
         if good_before < ACQUIRED_GOOD:
             kp = (self.gain >> C.LG_KP_ACQ) & 0xF
             ki = (self.gain >> C.LG_KI_ACQ) & 0xF
+
+            # Halved acquisition gains from phase lock to the second good sync.
+            # At 0.8 Gbit/s a DCO code is twice the step it is at 1.6 Gbit/s,
+            # and the full gains let the phase noise cross a bit edge.
+            if plock_before:
+                kp = min(kp + self.LOCKED_ACQ_STEP, 15)
+                ki = min(ki + self.LOCKED_ACQ_STEP, 15)
         else:
             kp = (self.gain >> C.LG_KP_TRK) & 0xF
             ki = (self.gain >> C.LG_KI_TRK) & 0xF
@@ -681,6 +691,8 @@ class NcoLoop(TimingLoop):
     nco_step and nco_corr, which load at the loop step of the word, besides
     the results of TimingLoop. "dco" holds the step, as SNAP_DCO reads it.
     """
+
+    LOCKED_ACQ_STEP = 0  # halving raises the RMS timing error at 0.8 Gbit/s
 
     def __init__(
         self,

@@ -1053,10 +1053,62 @@ def test_tracking_gains_from_six_good_syncs(good):
 
 
 @pytest.mark.parametrize("good", [0, 1])
-def test_acquisition_gains_in_phase_lock_below_two_good_syncs(good):
+def test_halved_acquisition_gains_in_phase_lock_below_two_good_syncs(good):
     loop = _locked(good)
+    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 16  # KP_ACQ + 1 = 4
+    assert loop.integrator == BASE + 3 * (1 << 11)  # KI_ACQ + 1 = 5
+
+
+@pytest.mark.parametrize("good", [0, 1])
+def test_full_acquisition_gains_in_frequency_lock_alone(good):
+    loop = _locked(good, plock=0)
     assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
     assert loop.integrator == BASE + 3 * (1 << 12)
+
+
+@pytest.mark.parametrize(
+    "loop_gain, kp, ki",
+    [
+        (0xE, 15, 1),  # KP_ACQ = 14, KI_ACQ = 0
+        (0xF, 15, 1),  # KP_ACQ = 15 stays
+        (0xF0, 1, 15),  # KI_ACQ = 15 stays
+        (0xDF, 15, 14),  # KP_ACQ = 15, KI_ACQ = 13
+    ],
+)
+def test_halved_acquisition_shifts_stop_at_fifteen(loop_gain, kp, ki):
+    loop = _locked(1, loop_gain=loop_gain)
+    loop.step([5, -10, 30, 30])
+    assert loop.dco == (BASE + 3 * (1 << (24 - kp))) >> 16
+    assert loop.integrator == BASE + 3 * (1 << (16 - ki))
+
+
+class _PlockAt:
+    def __init__(self, loop, plock):
+        self.loop = loop
+        self.plock = plock
+        self.original = loop._sync_timing
+
+    def __call__(self, *args):
+        event = self.original(*args)
+        self.loop.plock = self.plock
+        return event
+
+
+def test_halving_follows_phase_lock_before_the_word():
+    # Phase lock set in this word, so the word still runs at the full gains
+    loop = _locked(0, plock=0)
+    loop._sync_timing = _PlockAt(loop, 1)
+    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
+    assert loop.integrator == BASE + 3 * (1 << 12)
+
+    # Cleared in this word, which still runs at the halved gains
+    loop._sync_timing = _PlockAt(loop, 0)
+    before = loop.integrator
+    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 16
+    assert loop.integrator == before + 3 * (1 << 11)
+    before = loop.integrator
+    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 32
+    assert loop.integrator == before + 3 * (1 << 12)
 
 
 def test_middle_gear_stops_at_zero_shift():

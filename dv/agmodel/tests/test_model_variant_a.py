@@ -60,6 +60,17 @@ def test_nco_loop_reversed_signs_and_start():
     assert first["clamp_min"] == first["clamp_max"] == 0
 
 
+@pytest.mark.parametrize("plock", [0, 1])
+def test_nco_loop_keeps_the_acquisition_gains_in_phase_lock(plock):
+    loop = NcoLoop(nco_init=START)
+    loop.flock = loop.refok = 1
+    loop.plock = plock
+    loop.good = 1
+    first = loop.step(E3)
+    assert first["nco_corr"] == -3 * 32  # KP_ACQ = 3
+    assert loop.integrator == START * 65536 - 3 * (1 << 12)  # KI_ACQ = 4
+
+
 def test_nco_loop_defect_freezes():
     loop = NcoLoop(nco_init=START)
     for _ in range(10):
