@@ -14,6 +14,7 @@ module ag_tr_loop (
     tr_perr_s3,
     tr_defect_s3,
     tr_marker_s3,
+    tr_phase_lock,
     tr_phase_acquired,
     tr_phase_settled,
     tr_event_s4,
@@ -59,6 +60,7 @@ module ag_tr_loop (
   input wire [PERR_W-1:0] tr_perr_s3;
   input wire tr_defect_s3;
   input wire tr_marker_s3;
+  input wire tr_phase_lock;
   input wire tr_phase_acquired;
   input wire tr_phase_settled;
   input wire tr_event_s4;
@@ -77,6 +79,11 @@ module ag_tr_loop (
   reg  [4*AG_GAIN_W-1:0] tr_gain_q;
   wire [4*AG_GAIN_W-1:0] tr_gain_s3;
   wire                   tr_gain_load;
+  wire                   tr_acq_locked;
+  wire [  AG_GAIN_W-1:0] tr_kp_acq_s3;
+  wire [  AG_GAIN_W-1:0] tr_ki_acq_s3;
+  wire [  AG_GAIN_W-1:0] tr_kp_locked_s3;
+  wire [  AG_GAIN_W-1:0] tr_ki_locked_s3;
   wire [  AG_GAIN_W-1:0] tr_kp_trk_s3;
   wire [  AG_GAIN_W-1:0] tr_ki_trk_s3;
   wire [  AG_GAIN_W-1:0] tr_kp_mid_s3;
@@ -86,16 +93,27 @@ module ag_tr_loop (
 
   assign tr_gain_load = tr_valid_s3 && tr_marker_s3 && regs_commit_mask[AG_GRP_LOOP];
   assign tr_gain_s3 = tr_gain_load ? regs_loop_gain : tr_gain_q;
+  assign tr_kp_acq_s3 = tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W];
+  assign tr_ki_acq_s3 = tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W];
   assign tr_kp_trk_s3 = tr_gain_s3[AG_LG_KP_TRK+:AG_GAIN_W];
   assign tr_ki_trk_s3 = tr_gain_s3[AG_LG_KI_TRK+:AG_GAIN_W];
+
+  // Locked acquisition gear, half the acquisition gains
+  assign tr_kp_locked_s3 = (&tr_kp_acq_s3) ? tr_kp_acq_s3 : tr_kp_acq_s3 + 1'b1;
+  assign tr_ki_locked_s3 = (&tr_ki_acq_s3) ? tr_ki_acq_s3 : tr_ki_acq_s3 + 1'b1;
 
   // Middle gear, twice the tracking gains
   assign tr_kp_mid_s3 = (tr_kp_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_kp_trk_s3 : tr_kp_trk_s3 - 1'b1;
   assign tr_ki_mid_s3 = (tr_ki_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_ki_trk_s3 : tr_ki_trk_s3 - 1'b1;
 
-  assign tr_kp_s3 = !tr_phase_acquired ? tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W]
+  // Phase lock is the flag registered after the previous word, like the good count behind
+  // the other gears. The locked gear and the middle gear then pass the same two muxes, so
+  // the select adds no level to the shift amounts. Variant A keeps the full gains.
+  assign tr_acq_locked = (VARIANT == AG_VARIANT_S) && tr_phase_lock;
+
+  assign tr_kp_s3 = !tr_phase_acquired ? (tr_acq_locked ? tr_kp_locked_s3 : tr_kp_acq_s3)
       : tr_phase_settled ? tr_kp_trk_s3 : tr_kp_mid_s3;
-  assign tr_ki_s3 = !tr_phase_acquired ? tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W]
+  assign tr_ki_s3 = !tr_phase_acquired ? (tr_acq_locked ? tr_ki_locked_s3 : tr_ki_acq_s3)
       : tr_phase_settled ? tr_ki_trk_s3 : tr_ki_mid_s3;
 
   // PROPORTIONAL AND INTEGRAL TERMS

@@ -50,6 +50,9 @@ module ag_tr_chk #(
     input logic [3:0] tr_bad,
     input logic tr_phase_acquired,
     input logic tr_phase_settled,
+    input logic [15:0] tr_gain_s3,
+    input logic [3:0] tr_kp_s3,
+    input logic [3:0] tr_ki_s3,
     input logic signed [TIME_W-1:0] tr_time,
     input logic tr_defect_s3,
     input logic tr_pair_s3,
@@ -79,6 +82,8 @@ module ag_tr_chk #(
     input logic tr_enter,
     input logic [1:0] tr_adj_wait
 );
+
+  `include "ag_defs.vh"
 
   // The state before the first reset is random, so checking starts after it.
   bit   reset_seen = 1'b0;
@@ -316,6 +321,42 @@ module ag_tr_chk #(
 
   ap_gear_acquired_needs_phase_lock :
   assert property (@(posedge clk) disable iff (!active) tr_phase_acquired |-> tr_phase_lock);
+
+  // LOOP GEARS
+  // The shift amounts of a word follow phase lock and the good count before it.
+  int kp_acq;
+  int ki_acq;
+  int kp_trk;
+  int ki_trk;
+  int locked_step;
+  bit gear_word;
+
+  assign kp_acq = int'(tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W]);
+  assign ki_acq = int'(tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W]);
+  assign kp_trk = int'(tr_gain_s3[AG_LG_KP_TRK+:AG_GAIN_W]);
+  assign ki_trk = int'(tr_gain_s3[AG_LG_KI_TRK+:AG_GAIN_W]);
+  assign locked_step = (VARIANT == AG_VARIANT_S) ? 1 : 0;
+  assign gear_word = regs_enable && tr_valid_s3;
+
+  ap_gear_acquisition :
+  assert property (@(posedge clk) disable iff (!active)
+      gear_word && !tr_phase_lock |-> int'(tr_kp_s3) == kp_acq && int'(tr_ki_s3) == ki_acq);
+
+  ap_gear_locked_acquisition :
+  assert property (@(posedge clk) disable iff (!active)
+      gear_word && tr_phase_lock && !tr_phase_acquired
+      |-> int'(tr_kp_s3) == ((kp_acq + locked_step > 15) ? 15 : kp_acq + locked_step)
+      && int'(tr_ki_s3) == ((ki_acq + locked_step > 15) ? 15 : ki_acq + locked_step));
+
+  ap_gear_middle :
+  assert property (@(posedge clk) disable iff (!active)
+      gear_word && tr_phase_acquired && !tr_phase_settled
+      |-> int'(tr_kp_s3) == ((kp_trk > 0) ? kp_trk - 1 : 0)
+      && int'(tr_ki_s3) == ((ki_trk > 0) ? ki_trk - 1 : 0));
+
+  ap_gear_tracking :
+  assert property (@(posedge clk) disable iff (!active)
+      gear_word && tr_phase_settled |-> int'(tr_kp_s3) == kp_trk && int'(tr_ki_s3) == ki_trk);
 
   // In phase lock only the first sync, before the reference is held, can
   // make a fine event, and it clears phase lock.
@@ -607,6 +648,10 @@ module ag_tr_chk #(
 
   cp_held :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_held));
+
+  cp_locked_acquisition_gains :
+  cover property (@(posedge clk) disable iff (!active)
+      gear_word && tr_phase_lock && !tr_phase_acquired);
 
   cp_tracking_gains :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_phase_settled));
