@@ -12,6 +12,8 @@ way and gave R27 to R31, and the ranking of the pairs with the cross-window
 rule gave R32 to R40. The lock misses left after that were traced in the
 model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
+The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
+gave R47.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -514,3 +516,21 @@ of them pass.
      - ``test_tracking_window_waives_the_margin_only_in_the_two_frame_window``,
        ``ap_confirm_needs_winner``, ``test-lock_random_start_1600``,
        ``test-model-targets``
+   * - R47
+     - Variant S at 0.8 Gbit/s, channel seed 505 at +4%. After phase lock
+       the loop ran 817 words at the acquisition gains until the second
+       good sync, and at this rate one DCO code moves the frequency twice
+       as far as at 1.6 Gbit/s. The timing noise walked the phase across a
+       bit edge and the run slipped 7 bits after lock, so data was passed
+       as good. Every window decision was right.
+     - high
+     - In variant S the shifts are ``min(KP_ACQ + 1, 15)`` and
+       ``min(KI_ACQ + 1, 15)`` while phase lock is set and ``good`` is
+       below 2, from the flags registered after the previous word. The
+       full acquisition gains apply only before phase lock. Variant A
+       keeps them, because halving them there took its RMS timing error
+       at 0.8 Gbit/s over 3% of *T*.
+     - ``test_halved_acquisition_gains_in_phase_lock_below_two_good_syncs``,
+       ``test_halving_follows_phase_lock_before_the_word``,
+       ``ap_gear_locked_acquisition``, the named model case
+       ``lock_800-seed505-plus4``, ``test-lock_800``

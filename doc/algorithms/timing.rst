@@ -873,22 +873,31 @@ Gains
 -----
 
 The live loop gain word holds four right shifts of 0 to 15 from
-LOOP_GAIN. The gains of a word depend on ``good`` before the word, which
-is 0 whenever ``plock`` is 0:
+LOOP_GAIN. The gains of a word depend on ``plock`` and ``good`` as they
+stand after the previous word, so a flag that changes in a word takes
+effect from the next word. ``good`` is 0 whenever ``plock`` is 0:
 
 .. list-table::
    :header-rows: 1
 
-   * - ``good``
+   * - ``plock``
+     - ``good``
      - KP
      - KI
-   * - 0, 1
+   * - 0
+     - 0
      - ``KP_ACQ``
      - ``KI_ACQ``
-   * - 2 to 5
+   * - 1
+     - 0, 1
+     - ``min(KP_ACQ + 1, 15)`` in variant S, ``KP_ACQ`` in variant A
+     - ``min(KI_ACQ + 1, 15)`` in variant S, ``KI_ACQ`` in variant A
+   * - 1
+     - 2 to 5
      - ``max(KP_TRK - 1, 0)``
      - ``max(KI_TRK - 1, 0)``
-   * - 6 to 15
+   * - 1
+     - 6 to 15
      - ``KP_TRK``
      - ``KI_TRK``
 
@@ -908,6 +917,18 @@ timing error, and the loop slipped bits. The middle gear holds about 5 codes of 
 at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
 neither may take over straight after the fine event. No gear change moves
 integrator state.
+
+In variant S the acquisition gains are halved from phase lock to the
+second good sync. At 0.8 Gbit/s one DCO code moves the channel frequency
+twice as far as at 1.6 Gbit/s, and with the full gains the timing noise
+walked the phase across a bit edge in that stretch. Channel seed 505 at
++4% ran 817 words at the full acquisition gains after phase lock and
+slipped 7 bits, with every window decision right. Variant A keeps the full
+gains, because halving them raised the RMS timing error of channel seed
+4600 at 0.8 Gbit/s and +4% from 2.85% to 3.10% of *T*, over the 3% limit
+of the specification. Moving to the middle gear as soon as phase lock sets
+also ends the slips of seed 505, but it broke the lock runs of channel
+seeds 1700, 1703 and 1902.
 
 The tracking gains set the steady-state timing error. In lock at 20 dB the
 word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
@@ -1427,8 +1448,12 @@ which is why some of these runs are in time in the table above.
        the model, first locked beat at bit 6,059 in the testbench
    * - ``lock_800``, seed 505, +4%
      - Bit slips after phase lock at 4,613 bits with every sync rule of
-       this release. Not traced.
-     - slips
+       this release, and every window decision right. The loop ran 817
+       words at the full acquisition gains after phase lock, where a DCO
+       code at 0.8 Gbit/s is twice the step it is at 1.6 Gbit/s, and the
+       timing noise crossed a bit edge.
+     - no slip, the acquisition gains halved in phase lock in variant S
+       (design review R47), lock at 4,613 bits in the model
 
 Timing error
 ~~~~~~~~~~~~
