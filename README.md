@@ -149,7 +149,6 @@ Failing tests stay in the suite. The tests listed here by name do not fail
 the build, and the test runner reads this list.
 
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given.
-- `test-lock_800` 1 of 40 runs slips after lock: seed 505 at +4% (enable at edge 25) shows 7 bit slips after the first locked beat at bit 4,657, the first at bit 6,102. The model shows the same slips with every sync rule of this release. Its cause is not traced.
 - The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
 - `test-model-targets` 3 of 195 cases miss: the named cases of seed 409 (`test-lock_1200`), seed 505 (`test-lock_800`) and seed 5403 (`test-va_slip`), each for the cause given under its testbench test.
 - `test-va_slip` Seed 5403 with the -1% step at bit 13,449 relocks at bit 27,847, past the bound of 8,000 bits (1 of 10 runs). A fine event takes its span as one frame, or two, while the reference in phase lock has run on past missed and late syncs (design review R41).
