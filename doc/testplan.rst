@@ -160,6 +160,14 @@ Every run starts the design's registers from random values
        1,000, 3,000 or 5,000 (over the first, second or third sync of the
        run, before lock) or 12,000 (after lock). Both lock flags 8,000 bits
        after the end of the burst, then the checks of the lock tests.
+   * - ``lock_cross_window``
+     - One run at 1.6 Gbit/s +4%, channel seed 72740 from bit 1,420, with
+       the 8T-8T pairs of start point 1 of ``lock_random_start``. The first
+       search window has no accepted winner, and the second holds two syncs
+       whose earlier one, its runner-up, follows the sync of the first
+       (``cp_cross_window_runner``). The test checks that CTRL.ENABLE rises
+       at edge 46, where the model takes the runner-up, then the checks of
+       the lock tests.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -715,6 +723,9 @@ Decisions
   testbench rounds. They check the lock bound, no slip from the first lock
   to bit 10,000 and, for ``va_slip-seed5403-minus1``, the fall within 7,728
   bits of the step and the relock within 8,000 bits of the fall.
+- The directed run ``lock_cross_window`` is a model case as well, at its
+  enable edge, and there the model must also take the runner-up of the
+  second search window by the cross-window rule.
 - The register mirror takes the reset values of LOCK_CFG and LOCK_TIME
   from the field tables of the timing notes.
 - Bits are compared with the recorded data after one alignment shift per

@@ -301,6 +301,51 @@ class ag_test_va_lock_after_blank extends ag_test_va_lock;
   endtask
 endclass
 
+// CROSS-WINDOW TAKE ON A RUNNER-UP, VARIANT S
+// One run at 1.6 Gbit/s +4% from a chosen start point, with 8T-8T pairs
+// after the first syncs. The sync of the first search window misses the
+// margin against the 8T-8T pair after it. The second window holds two
+// syncs that miss it against each other, and its runner-up, the earlier
+// sync, lies one frame after the sync of the first window and confirms at
+// once. The windows are placed by the edge that raises adc_en, so the test
+// checks that edge against the one of the model case.
+class ag_test_lock_cross_window extends ag_test_lock;
+  localparam int unsigned ChannelSeed = 72740;
+  localparam int OffsetPpm = 40000;
+  localparam int StartBit = 1420;
+  localparam int PairIndex = 1;  // pairs after the syncs of frames 1 to 3
+  localparam longint EnableEdge = 46;  // edge of the model case
+  longint enables_before;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new(c, a, x, s, 1600, "lock_cross_window");
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    bit passed;
+    load_mmse(rate_mbps);
+    env.time_limit_fs = 64'd200_000_000_000;
+    cfg = new(ChannelSeed, rate_mbps, OffsetPpm);
+    cfg.start_bit = StartBit;
+    ag_lock_plan::place_pairs(cfg, PairIndex);
+    cfg.nbits = cfg.start_bit + lock_bits + check_bits + ag_lock_plan::TailBits;
+    enables_before = env.in_monitor.enables;
+    scenario_core(cfg, lock_bits, passed);
+    env.check(passed, "cross-window scenario failed");
+  endtask
+
+  virtual task run_started(ag_channel_cfg cfg);
+    while (env.in_monitor.enables == enables_before) env.wait_edges(1);
+    env.check(enable_edge() == EnableEdge, $sformatf(
+              "%s: enable at edge %0d, the scenario needs edge %0d",
+              cfg.describe(),
+              enable_edge(),
+              EnableEdge
+              ));
+  endtask
+endclass
+
 // TEST SELECTION
 class ag_test_select_lock;
   static function ag_test create(string name, virtual ag_core_if c, virtual ag_apb_if a,
@@ -311,6 +356,7 @@ class ag_test_select_lock;
     ag_test_va_lock_random_start va_random_start;
     ag_test_va_lock_asym va_asym;
     ag_test_va_lock_after_blank va_after_blank;
+    ag_test_lock_cross_window cross_window;
     case (name)
       "lock_random_start": begin
         random_start = new(c, a, x, seed);
@@ -327,6 +373,10 @@ class ag_test_select_lock;
       "lock_random_start_1600": begin
         random_start = new(c, a, x, seed, 1600, name);
         return random_start;
+      end
+      "lock_cross_window": begin
+        cross_window = new(c, a, x, seed);
+        return cross_window;
       end
       "va_lock_random_start": begin
         va_random_start = new(c, a, x, seed);

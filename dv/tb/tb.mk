@@ -44,7 +44,7 @@ TB_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
-	lock_random_start lock_random_start_1600 lock_asym lock_after_blank \
+	lock_random_start lock_random_start_1600 lock_asym lock_after_blank lock_cross_window \
 	timing_rms latency backpressure commit blank asym reset apb_errors \
 	adapt_asym adapt_commit adapt_restart \
 	status_counters status_snapshot status_quality status_reset \
@@ -114,6 +114,7 @@ TB_SEED_lock_random_start := 17
 TB_SEED_lock_random_start_1600 := 71
 TB_SEED_lock_asym := 18
 TB_SEED_lock_after_blank := 19
+TB_SEED_lock_cross_window := 73
 TB_SEED_adapt_asym := 21
 TB_SEED_adapt_commit := 22
 TB_SEED_adapt_restart := 23

@@ -6,6 +6,7 @@ from agmodel import frontend as fe
 from agmodel.cond import pack_adc
 from agmodel.interp import ONE
 from agmodel.stream import OFFSET_DCO, StreamModel
+from agmodel.timing import TimingLoop
 from test_model_timing import ENABLE_EDGE, dco_code
 from test_model_variant_a import ENABLE_EDGE_A, start_point
 
@@ -294,6 +295,31 @@ def test_target_named_case_s(case):
 @pytest.mark.parametrize("case", NAMED_A, ids=lambda case: case["name"])
 def test_target_named_case_a(case):
     _check_named(*lock_trace_a(case), case)
+
+
+# The testbench run lock_cross_window. Its second search window holds two
+# syncs that fail the margin against each other, and the earlier one, the
+# runner-up, follows the sync of the first window.
+CROSS_WINDOW_S = _named("lock_cross_window-seed72740-plus4", 1600, 72740, 40000, 46, start_bit=1420,
+                        pairs=pairs(1))
+
+
+@pytest.mark.target
+def test_target_cross_window_case_takes_the_runner_up(monkeypatch):
+    taken = []
+    cross_window = TimingLoop._cross_window
+
+    def watched(loop):
+        found = cross_window(loop)
+        window = loop.window
+        if found is not None and found[:2] == (window.rtotal, window.rdist) != (window.best, window.dist):
+            taken.append(found)
+        return found
+
+    monkeypatch.setattr(TimingLoop, "_cross_window", watched)
+    flag, position = lock_trace_s(CROSS_WINDOW_S)
+    assert taken, "no cross-window take on the runner-up"
+    _check_named(flag, position, CROSS_WINDOW_S)
 
 
 @pytest.mark.target
