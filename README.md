@@ -142,7 +142,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
 | Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43), 1 waived (M24) | `make mutants` |
 | Wall time of `make lint test elab` | about 10 minutes | 550 s on 8 cores from a clean clone with an empty HOME, with `make synth-a` beside it (273 s in an earlier run on an idle machine) | `.ci/run` |
-| Wall time of the whole CI run | about 30 minutes | about 1,900 s: lint, test and elab 550 s, then 1,334 s with `make mutants` (four workers, lower priority), `make ber ber-fixed ber-a` and `make formal` side by side. The coverage step failed in that run on a cover point that is now excluded with its reason, so coverage and the steps after it were run again on the same clone by the same commands | `.ci/run` |
+| Wall time of the whole CI run | about 30 minutes | about 1,900 s: lint, test and elab 550 s, then 1,334 s with `make mutants` (four workers, lower priority), `make ber ber-fixed ber-a` and `make formal` side by side. The coverage step failed in that run on `cp_cross_window_runner`, which was then excluded with its reason, so coverage and the steps after it were run again on the same clone by the same commands. That cover point is now reached by `lock_cross_window` | `.ci/run` |
 
 ## Known issues
 
