@@ -309,8 +309,8 @@ def test_target_cross_window_case_takes_the_runner_up(monkeypatch):
     taken = []
     cross_window = TimingLoop._cross_window
 
-    def watched(loop):
-        found = cross_window(loop)
+    def watched(loop, *args):
+        found = cross_window(loop, *args)
         window = loop.window
         if found is not None and found[:2] == (window.rtotal, window.rdist) != (window.best, window.dist):
             taken.append(found)
