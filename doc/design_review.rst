@@ -442,11 +442,17 @@ of them pass.
        phase lock by the score. In variant A, channel seed 5403 with the
        -1% step relocks at bit 28,382.
      - medium
-     - Not fixed in this change. The event would take the growth of the
-       span per frame since the last sync that the reference ran past,
-       and a second wide span that did not grow would only place the
-       reference again.
-     - ``test-va_slip``, ``test-slip``
+     - A fine event takes the growth of the span per frame since the last
+       sync that the reference ran on past, or since the reference was
+       placed (a third as 85/256, saturating at 1,024 eighths). A second
+       wide span that did not grow places the reference again without an
+       event. Seed 5403 now relocks 2,923 bits after the fall of phase
+       lock in the model.
+     - ``test_span_after_a_late_sync_is_taken_from_its_growth``,
+       ``test_strike_after_a_missed_sync_takes_the_growth_per_frame``,
+       ``test_same_wide_span_twice_places_the_reference``,
+       ``ap_flywheel_counts_frames``, ``test-va_slip``, ``test-slip``,
+       ``test-model-targets``
    * - R42
      - After phase lock at 0.8 Gbit/s, missed and bad syncs kept ``good``
        at 1, so the loop stayed on the acquisition gains and slipped bits

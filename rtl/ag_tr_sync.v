@@ -49,6 +49,11 @@ module ag_tr_sync (
   localparam integer PROD_W = SPAN_W + LAGGED_W;
   localparam integer ADJ_W = PROD_W - 24;
   localparam integer WAIT_W = 2;
+  localparam integer FRAMES_W = 2;
+  localparam integer THIRD_W = TIME_W + 7;  // growth times 85
+  localparam [FRAMES_W-1:0] FRAMES_ONE = 2'd1;
+  localparam [FRAMES_W-1:0] FRAMES_MAX = 2'd3;
+  localparam signed [TIME_W-1:0] EVENT_LIMIT = 16'sd1024;
   localparam [DIST_W-1:0] DIST_MAX = 15'd32767;
   localparam [DIST_W-1:0] DIST_STEP = 15'd32;
   localparam [DIST_W-1:0] PAIR_GAP_LO = 15'd14432;  // two syncs one frame apart, 15456 - 1024
@@ -125,6 +130,8 @@ module ag_tr_sync (
   reg                       tr_second_q;
   reg                       tr_held_q;
   reg                       tr_strike_q;  // one wide span seen before the reference is held
+  reg signed [  TIME_W-1:0] tr_last_span_q;  // span of the last sync the reference ran on past
+  reg        [FRAMES_W-1:0] tr_frames_q;  // frames since that sync or the last placement
   reg        [  FRAC_W-1:0] tr_frac_q;
 
   // WINDOW STATE
@@ -325,22 +332,41 @@ module ag_tr_sync (
   assign tr_search_take = tr_search_close && (tr_winner || tr_two_syncs || tr_cross);
   assign tr_search_confirm = tr_search_close && tr_cross;
 
-  // FINE EVENT
-  wire signed [TIME_W-1:0] tr_err;
-  wire signed [TIME_W-1:0] tr_dead_wide;
-  wire                     tr_halve;
-  wire                     tr_event_span;
-  wire                     tr_span_wide;
-  wire                     tr_strike_event;
-  wire                     tr_event;
+  // FINE EVENT, from the growth of the span per frame
+  wire signed [ TIME_W-1:0] tr_growth;
+  wire signed [THIRD_W-1:0] tr_growth_ext;
+  // The third keeps only the bits above the divide by 256.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [THIRD_W-1:0] tr_growth_85;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ TIME_W-1:0] tr_growth_third;
+  wire signed [ TIME_W-1:0] tr_growth_frame;
+  wire signed [ TIME_W-1:0] tr_growth_clip;
+  wire signed [ TIME_W-1:0] tr_err;
+  wire signed [ TIME_W-1:0] tr_dead_wide;
+  wire                      tr_event_span;
+  wire                      tr_span_wide;
+  wire                      tr_strike_event;
+  wire                      tr_strike_beside;
+  wire                      tr_event;
 
-  assign tr_halve = tr_second_q || (tr_plock_block && tr_strike_q);
-  assign tr_err = !tr_refok_q ? tr_cross_err : tr_halve ? (tr_span >>> 1) : tr_span;
+  assign tr_growth = tr_span - tr_last_span_q;
+  assign tr_growth_ext = {{(THIRD_W - TIME_W) {tr_growth[TIME_W-1]}}, tr_growth};
+  assign tr_growth_85 = (tr_growth_ext <<< 6) + (tr_growth_ext <<< 4) + (tr_growth_ext <<< 2) +
+      tr_growth_ext;
+  assign tr_growth_third = {tr_growth_85[THIRD_W-1], tr_growth_85[THIRD_W-1:8]};
+  assign tr_growth_frame = (tr_frames_q == FRAMES_MAX) ? tr_growth_third
+      : (tr_frames_q == FRAMES_ONE) ? tr_growth : (tr_growth >>> 1);
+  assign tr_growth_clip = (tr_growth_frame > EVENT_LIMIT) ? EVENT_LIMIT
+      : (tr_growth_frame < -EVENT_LIMIT) ? -EVENT_LIMIT : tr_growth_frame;
+  assign tr_err = !tr_refok_q ? tr_cross_err : tr_growth_clip;
   assign tr_dead_wide = $signed({{(TIME_W - 6) {1'b0}}, tr_fine_dead});
   assign tr_event_span = (tr_err > tr_dead_wide) || (tr_err < -tr_dead_wide);
   assign tr_span_wide = (tr_span > tr_dead_wide) || (tr_span < -tr_dead_wide);
   assign tr_strike_event = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
-      tr_span_wide;
+      tr_span_wide && tr_event_span;
+  assign tr_strike_beside = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
+      tr_span_wide && !tr_event_span;
   assign tr_event = ((tr_confirm || tr_search_confirm) && !tr_plock_block && tr_event_span) ||
       tr_strike_event;
 
@@ -374,21 +400,26 @@ module ag_tr_sync (
   assign tr_slip = tr_phase_sync && !tr_in_tol && (tr_bad_inc >= tr_unlock_count);
 
   // NEXT LOCK STATE
-  wire signed [ TIME_W-1:0] tr_time_ref;
-  wire signed [ TIME_W-1:0] tr_time_later;
-  wire signed [ TIME_W-1:0] tr_time_cross;
-  wire signed [ TIME_W-1:0] tr_time_on;
-  reg signed  [ TIME_W-1:0] tr_time_next;
-  reg                       tr_refok_next;
-  reg         [COUNT_W-1:0] tr_miss_next;
-  reg         [COUNT_W-1:0] tr_good_next;
-  reg         [COUNT_W-1:0] tr_bad_next;
-  reg                       tr_flock_next;
-  reg                       tr_plock_next;
-  reg                       tr_second_next;
-  reg                       tr_held_next;
-  reg                       tr_strike_next;
-  reg         [ FRAC_W-1:0] tr_frac_next;
+  wire signed [  TIME_W-1:0] tr_time_ref;
+  wire signed [  TIME_W-1:0] tr_time_later;
+  wire signed [  TIME_W-1:0] tr_time_cross;
+  wire signed [  TIME_W-1:0] tr_time_on;
+  reg signed  [  TIME_W-1:0] tr_time_next;
+  reg                        tr_refok_next;
+  reg         [ COUNT_W-1:0] tr_miss_next;
+  reg         [ COUNT_W-1:0] tr_good_next;
+  reg         [ COUNT_W-1:0] tr_bad_next;
+  reg                        tr_flock_next;
+  reg                        tr_plock_next;
+  reg                        tr_second_next;
+  reg                        tr_held_next;
+  reg                        tr_strike_next;
+  reg signed  [  TIME_W-1:0] tr_last_span_next;
+  reg         [FRAMES_W-1:0] tr_frames_next;
+  reg         [  FRAC_W-1:0] tr_frac_next;
+  wire        [FRAMES_W-1:0] tr_frames_inc;
+
+  assign tr_frames_inc = (tr_frames_q == FRAMES_MAX) ? FRAMES_MAX : tr_frames_q + 2'd1;
 
   assign tr_time_ref = tr_pos - FRAME_LESS_WORD;
   assign tr_time_later = $signed({1'b0, tr_later_dist}) - FRAME_LESS_WORD;
@@ -406,6 +437,8 @@ module ag_tr_sync (
     tr_second_next = tr_second_q;
     tr_held_next = tr_held_q;
     tr_strike_next = tr_strike_q;
+    tr_last_span_next = tr_last_span_q;
+    tr_frames_next = tr_frames_q;
     tr_frac_next = tr_frac_q;
 
     if (!tr_refok_q) begin
@@ -422,56 +455,77 @@ module ag_tr_sync (
     end else if (tr_confirm) begin
       tr_miss_next = {COUNT_W{1'b0}};
       if (!tr_plock_block) begin
-        tr_time_next   = tr_time_ref;
-        tr_flock_next  = 1'b1;
-        tr_second_next = 1'b0;
+        tr_time_next      = tr_time_ref;
+        tr_flock_next     = 1'b1;
+        tr_second_next    = 1'b0;
+        tr_last_span_next = {TIME_W{1'b0}};
+        tr_frames_next    = FRAMES_ONE;
       end else if (!tr_held_q) begin
         // First sync in phase lock, the reference is placed on it
         tr_frac_next = {FRAC_W{1'b0}};
         if (!tr_span_wide) begin
-          tr_time_next   = tr_time_ref;
-          tr_held_next   = 1'b1;
-          tr_good_next   = 4'd1;
-          tr_strike_next = 1'b0;
+          tr_time_next      = tr_time_ref;
+          tr_held_next      = 1'b1;
+          tr_good_next      = 4'd1;
+          tr_strike_next    = 1'b0;
+          tr_last_span_next = {TIME_W{1'b0}};
+          tr_frames_next    = FRAMES_ONE;
         end else if (!tr_strike_q) begin
           // One wide span can be a sync shifted by a run, so the reference
           // runs on.
-          tr_time_next   = tr_time_on;
-          tr_strike_next = 1'b1;
+          tr_time_next      = tr_time_on;
+          tr_strike_next    = 1'b1;
+          tr_last_span_next = tr_span;
+          tr_frames_next    = FRAMES_ONE;
+        end else if (tr_strike_beside) begin
+          // The same span again, so the reference sits beside the syncs
+          tr_time_next      = tr_time_ref;
+          tr_strike_next    = 1'b0;
+          tr_last_span_next = {TIME_W{1'b0}};
+          tr_frames_next    = FRAMES_ONE;
         end else begin
-          // A second one means that the score passed on a slipping loop,
-          // and the two-frame span is a frequency error.
-          tr_time_next  = tr_time_ref;
-          tr_plock_next = 1'b0;
+          // A growing span means that the score passed on a slipping loop,
+          // and its growth is a frequency error.
+          tr_time_next      = tr_time_ref;
+          tr_plock_next     = 1'b0;
+          tr_last_span_next = {TIME_W{1'b0}};
+          tr_frames_next    = FRAMES_ONE;
         end
       end else begin
         tr_time_next = tr_time_held;
         tr_frac_next = tr_move[FRAC_W-1:0];
         // Bad syncs count up and down, and the gear counts every frame
         tr_good_next = tr_good_inc;
-        tr_bad_next  = tr_in_tol ? tr_bad_dec : tr_bad_inc;
+        tr_bad_next = tr_in_tol ? tr_bad_dec : tr_bad_inc;
+        tr_last_span_next = tr_in_tol ? {TIME_W{1'b0}} : tr_span;
+        tr_frames_next = FRAMES_ONE;
 
         // Slip, the reference moves to this sync and the frequency is kept
         if (tr_slip) begin
-          tr_plock_next = 1'b0;
-          tr_time_next  = tr_time_ref;
+          tr_plock_next     = 1'b0;
+          tr_time_next      = tr_time_ref;
+          tr_last_span_next = {TIME_W{1'b0}};
         end
       end
     end else if (tr_track_close) begin
       if (tr_freq_lock) begin
-        tr_time_next = tr_time_on;
-        tr_miss_next = (tr_miss_q == COUNT_MAX) ? COUNT_MAX : tr_miss_q + 4'd1;
+        tr_time_next   = tr_time_on;
+        tr_miss_next   = (tr_miss_q == COUNT_MAX) ? COUNT_MAX : tr_miss_q + 4'd1;
+        tr_frames_next = tr_frames_inc;
         // A frame without a sync in held phase lock still moves the gear on,
         // since the acquisition gains slip the loop at 0.8 Gbit/s.
         if (tr_plock_block && tr_held_q) tr_good_next = tr_good_inc;
       end else if (!tr_second_q) begin
         tr_time_next   = tr_time_on;
         tr_second_next = 1'b1;
+        tr_frames_next = tr_frames_inc;
       end else if (tr_track_winner) begin
         // A clear winner that fails dev over two frames becomes the
         // reference, which saves the frames of a new search window.
-        tr_time_next   = tr_time_ref;
-        tr_second_next = 1'b0;
+        tr_time_next      = tr_time_ref;
+        tr_second_next    = 1'b0;
+        tr_last_span_next = {TIME_W{1'b0}};
+        tr_frames_next    = FRAMES_ONE;
       end else begin
         tr_refok_next = 1'b0;
       end
@@ -493,7 +547,11 @@ module ag_tr_sync (
       tr_good_next = {COUNT_W{1'b0}};
       tr_bad_next = {COUNT_W{1'b0}};
     end
-    if (!tr_refok_next) tr_second_next = 1'b0;
+    if (!tr_refok_next) begin
+      tr_second_next    = 1'b0;
+      tr_last_span_next = {TIME_W{1'b0}};
+      tr_frames_next    = FRAMES_ONE;
+    end
   end
 
   // A fine event, or a clear of phase lock by a sync, restarts the score block.
@@ -684,6 +742,8 @@ module ag_tr_sync (
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
       tr_strike_q     <= 1'b0;
+      tr_last_span_q  <= {TIME_W{1'b0}};
+      tr_frames_q     <= FRAMES_ONE;
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
       tr_phase_lock   <= 1'b0;
@@ -724,6 +784,8 @@ module ag_tr_sync (
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
       tr_strike_q     <= 1'b0;
+      tr_last_span_q  <= {TIME_W{1'b0}};
+      tr_frames_q     <= FRAMES_ONE;
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
       tr_phase_lock   <= 1'b0;
@@ -764,6 +826,8 @@ module ag_tr_sync (
       tr_second_q     <= tr_second_next;
       tr_held_q       <= tr_held_next;
       tr_strike_q     <= tr_strike_next;
+      tr_last_span_q  <= tr_last_span_next;
+      tr_frames_q     <= tr_frames_next;
       tr_frac_q       <= tr_frac_next;
       tr_freq_lock    <= tr_flock_next;
       tr_phase_lock   <= tr_plock_next;

@@ -480,6 +480,14 @@ Sync timing
      - 0 to 7
      - 0
      - eighths of an eighth by which the reference lags its moves
+   * - ``last_span``
+     - -1024 to 1024
+     - 0
+     - span of the last confirmed sync that the reference ran on past
+   * - ``frames``
+     - 1 to 3
+     - 1
+     - frames since that sync, or since the reference was placed
    * - ``good``
      - 0 to 15
      - 0
@@ -532,34 +540,48 @@ tracking window.
    multiply stays off the path of the close. The window resets after the
    rules below.
 
+   The reference is *placed* on the winner by ``tsync = bdist - 15456``,
+   ``last_span = 0`` and ``frames = 1``. The *growth* of the span per
+   frame is, with ``g = span - last_span``,
+
+   .. code-block:: text
+
+      growth = clampw(g >> (frames - 1), -1024, 1024)    frames = 1, 2
+      growth = clampw((g * 85) >> 8, -1024, 1024)        frames = 3
+
    - Confirmed: ``miss = 0``, and then one of the following.
 
-     - ``P = 0``: with ``err = span >> second``, a *fine event* occurs if
-       ``|err| > 4*FINE_DEAD``. Then ``tsync = bdist - 15456``, ``flock =
+     - ``P = 0``: with ``err = growth``, a *fine event* occurs if
+       ``|err| > 4*FINE_DEAD``. Then the reference is placed, ``flock =
        1`` and ``second = 0``.
      - ``P = 1`` and ``held = 0``: ``frac = 0``. If ``|span| <=
-       4*FINE_DEAD`` then ``tsync = bdist - 15456``, ``held = 1``, ``good
-       = 1`` and ``strike = 0``. Otherwise, with ``strike = 0``, the
-       reference runs on, ``tsync = t - 15456``, and ``strike = 1``. With
-       ``strike = 1`` the score has passed on a loop that still slips: a
-       fine event with ``err = span >> 1`` occurs, ``tsync = bdist -
-       15456`` and ``plock = 0``.
+       4*FINE_DEAD`` the reference is placed, ``held = 1``, ``good = 1``
+       and ``strike = 0``. Otherwise, with ``strike = 0``, the reference
+       runs on, ``tsync = t - 15456``, ``strike = 1``, ``last_span =
+       span`` and ``frames = 1``. With ``strike = 1`` and ``|growth| <=
+       4*FINE_DEAD`` the span has not grown, so the reference sits a run
+       beside the syncs: it is placed and ``strike = 0``. With ``strike =
+       1`` otherwise the score has passed on a loop that still slips: a
+       fine event with ``err = growth`` occurs, the reference is placed
+       and ``plock = 0``.
      - ``P = 1`` and ``held = 1``: with ``s = clampw(span, -PHASE_TOL,
        PHASE_TOL)`` and ``m = frac + s``, ``tsync = t - 15456 - (m >> 3)``
-       and ``frac = m - 8*(m >> 3)``, and ``good = min(good + 1, 15)``.
-       If ``|span| <= PHASE_TOL`` then ``bad = max(bad - 1, 0)``.
-       Otherwise ``bad = min(bad + 1, 15)``, and if ``bad >=
-       max(UNLOCK_COUNT, 1)`` a slip is reported: ``plock = 0`` and
-       ``tsync = bdist - 15456``.
+       and ``frac = m - 8*(m >> 3)``, ``good = min(good + 1, 15)`` and
+       ``frames = 1``. If ``|span| <= PHASE_TOL`` then ``bad = max(bad -
+       1, 0)`` and ``last_span = 0``. Otherwise ``bad = min(bad + 1,
+       15)`` and ``last_span = span``, and if ``bad >= max(UNLOCK_COUNT,
+       1)`` a slip is reported: ``plock = 0`` and the reference is placed.
 
    - Not confirmed, ``F = 1``: a flywheel reference one frame on, ``tsync
-     = t - 15456``, and ``miss = min(miss + 1, 15)``. With ``P = 1`` and
-     ``held = 1`` also ``good = min(good + 1, 15)``.
+     = t - 15456``, ``miss = min(miss + 1, 15)`` and ``frames = min(frames
+     + 1, 3)``. With ``P = 1`` and ``held = 1`` also ``good = min(good +
+     1, 15)``.
    - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
-     second frame, ``tsync = t - 15456``, ``second = 1``.
+     second frame, ``tsync = t - 15456``, ``second = 1`` and ``frames =
+     min(frames + 1, 3)``.
    - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
-     ``dev``: the winner becomes the reference, ``tsync = bdist - 15456``
-     and ``second = 0``, so a one-frame window follows.
+     ``dev``: the winner becomes the reference, placed as above, and
+     ``second = 0``, so a one-frame window follows.
    - Not confirmed, ``F = 0``, ``second = 1``, without a winner: the
      reference is dropped, ``refok = 0``.
 
@@ -570,7 +592,7 @@ tracking window.
    or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
    "Phase score"). If ``plock = 0`` then ``held = 0``, ``strike = 0``,
    ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then
-   ``second = 0``.
+   ``second = 0``, ``last_span = 0`` and ``frames = 1``.
 5. The pair of the word enters the window as follows. With ``refok = 0``
    after steps 1 to 4 and ``refok = 1`` before them, or a search window
    that took a reference in step 1, the window resets, ``swords = 0`` and
@@ -643,9 +665,22 @@ The score can pass on a loop that still slips slowly, because such a loop
 spends most of its time near the lock point. This happens after a slip
 report while the frequency error that caused it remains. The first syncs
 in phase lock therefore check the score: a span past the dead zone is
-allowed once, and the reference runs on. A second one means that the loop
-slips, so phase lock clears and the span over the two frames corrects the
-frequency.
+allowed once, and the reference runs on. A second one that has grown
+means that the loop slips, so phase lock clears and the growth of the span
+corrects the frequency. A second wide span that did not grow is a sync a
+run beside the reference, which is placed again without an event.
+
+A fine event takes the growth of the span per frame, not the span itself.
+In phase lock the reference runs on past missed syncs, past syncs outside
+PHASE_TOL and past a clear of phase lock by the score, so a span can hold
+the phase gathered over several frames, and taken as one frame it
+overstates the frequency error. ``last_span`` and ``frames`` keep the
+span the reference ran on past and the frames since then. Before phase
+lock the reference is placed on every sync, so the growth is the span, or
+half of it in the two-frame window, as before. A third is taken as
+85/256, and runs on past more than three frames count as three. The
+growth saturates at 1,024 eighths, the half width of a one-frame window,
+which keeps ``err`` within the 12 bits that the loop takes.
 
 We do not apply the 9T lengths of the accepted pair as the coarse
 frequency estimate of the 9T frequency detector of "Parallel Data
@@ -1381,9 +1416,18 @@ costs a frame in some runs. The slowest is the random-start run of channel
 seed 1709 at 1.2 Gbit/s and +4%, whose first tracking window lost the sync
 by one sixteenth of rank (a lead of 15). The winner of the two-frame
 window failed ``dev`` (151 eighths, ``dev`` 13) and became the reference,
-and the first locked beat came at bit 7,938 instead of 4,583. The model
-table above was not run again with these rules, and ``make
-test-model-targets`` misses the three cases that the README lists.
+and the first locked beat came at bit 7,938 instead of 4,583.
+
+With the fine event then taken from the growth of the span (design review
+R41) we ran the same tests again. In variant S every run of the 1.6
+Gbit/s, random-start, lost-sync, asymmetry and blank tests locked within
+its bound without a slip, all 8 slip runs passed, and 39 of 40 runs passed
+at 1.2 and at 0.8 Gbit/s (seeds 409 and 505, as before). In variant A
+every lock run locked and all 10 slip runs relocked within 8,000 bits. The
+testbench reads the flags of a relock at the bound, and seed 5403 had both
+set there (its model figures are in the next section). The model table
+above was not run again with these rules, and ``make test-model-targets``
+misses the cases that the README lists.
 
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1446,7 +1490,10 @@ which is why some of these runs are in time in the table above.
        reported the slip, so the reference was never placed again and ran
        on. The strike rule then halved a span built up over four frames and
        turned the -1% error into +1%.
-     - late (design review R41)
+     - relocks, the fine event from the growth of the span (design review
+       R41). Phase lock falls at bit 17,509 and returns at bit 20,432 in
+       the model, and the testbench reads both flags set 8,000 bits after
+       the fall
    * - model, variant A, seed 4803, +4%
      - In the first tracking window the 8T-9T pair ahead of the sync tied
        with it at 137 eighths and kept the maximum, so the first fine event

@@ -15,6 +15,8 @@ DIST_MAX = 32767
 CORRECTION_LAG = 604  # eighths from a fine event to its effect on the sampling
 ADJ_WAIT = 3  # words from a fine event to its reference correction
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
+EVENT_LIMIT = 1024  # fine event error saturates here, eighths per frame
+FRAMES_MAX = 3
 RATE_SCALE = 611  # 2^16 * 144 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
@@ -252,6 +254,8 @@ class TimingLoop:
         self.flock = 0
         self.plock = 0
         self.flywheel = 0
+        self.last_span = 0  # span of the last sync the reference ran on past
+        self.frames = 1  # frames since that sync or the last placement
 
         # Phase score
         self.block_word = 0
@@ -391,15 +395,17 @@ class TimingLoop:
             self.tsync = t - FRAME
             self.miss = min(self.miss + 1, 15)
             self.flywheel = 1
+            self.frames = min(self.frames + 1, FRAMES_MAX)
             if plock_now and self.held:
                 self._frame_in_lock()
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1
+            self.frames = min(self.frames + 1, FRAMES_MAX)
         elif winner:
             # A clear winner that fails dev over two frames becomes the
             # reference, which saves the frames of a new search window.
-            self.tsync = pos - FRAME
+            self._place(pos)
             self.second = 0
         else:
             self.refok = 0
@@ -466,17 +472,17 @@ class TimingLoop:
         f = self.fields
         event = None
         self.miss = 0
+        growth = self._growth(span)
         if not plock_now:
-            error = span >> self.second
-            if abs(error) > 4 * f["fine_dead"]:
-                event = error
-            self.tsync = pos - FRAME
+            if abs(growth) > 4 * f["fine_dead"]:
+                event = growth
+            self._place(pos)
             self.flock = 1
             self.second = 0
         elif not self.held:
             self.frac = 0
             if abs(span) <= 4 * f["fine_dead"]:
-                self.tsync = pos - FRAME
+                self._place(pos)
                 self.held = 1
                 self.good = 1
                 self.strike = 0
@@ -484,12 +490,17 @@ class TimingLoop:
                 # One wide span can be a sync shifted by a run, so the
                 # reference runs on
                 self.tsync = t - FRAME
+                self.last_span, self.frames = span, 1
                 self.strike = 1
+            elif abs(growth) <= 4 * f["fine_dead"]:
+                # The same span again, so the reference sits beside the syncs
+                self._place(pos)
+                self.strike = 0
             else:
-                # A second one means that the score passed on a loop that
-                # slips, and the two-frame span is a frequency error
-                event = span >> 1
-                self.tsync = pos - FRAME
+                # A growing span means that the score passed on a loop that
+                # slips, and its growth is a frequency error
+                event = growth
+                self._place(pos)
                 self.plock = 0
         else:
             self._phase_sync(t, pos, span)
@@ -506,14 +517,32 @@ class TimingLoop:
         if abs(span) <= tol:
             self.good = min(self.good + 1, 15)
             self.bad = max(self.bad - 1, 0)
+            self.last_span, self.frames = 0, 1
             return
         self.bad = min(self.bad + 1, 15)
+        self.last_span, self.frames = span, 1
         if self.bad >= f["unlock_count"]:
             # Slip: the reference moves to this sync and the loop keeps its frequency
             self.plock = 0
-            self.tsync = pos - FRAME
+            self._place(pos)
         else:
             self._frame_in_lock()
+
+    def _place(self, pos):
+        """The reference placed on the sync at distance pos."""
+        self.tsync = pos - FRAME
+        self.last_span, self.frames = 0, 1
+
+    def _growth(self, span):
+        """Growth of the span per frame since the last sync that the
+        reference ran on past, or since it was placed. A third is taken as
+        85/256."""
+        growth = span - self.last_span
+        if self.frames == FRAMES_MAX:
+            growth = (growth * 85) >> 8
+        else:
+            growth >>= self.frames - 1
+        return _clampw(growth, -EVENT_LIMIT, EVENT_LIMIT)
 
     def _frame_in_lock(self):
         """A tracking window without a good sync in held phase lock still
@@ -563,6 +592,7 @@ class TimingLoop:
             self.bad = 0
         if not self.refok:
             self.second = 0
+            self.last_span, self.frames = 0, 1
 
     def step(self, x, defect=0, marker=0, mask=0):
         """One valid word. x holds the four conditioned samples."""

@@ -45,6 +45,8 @@ bind ag_tr ag_tr_chk #(
     .tr_second          (u_sync.tr_second_q),
     .tr_held            (u_sync.tr_held_q),
     .tr_frac            (u_sync.tr_frac_q),
+    .tr_last_span       (u_sync.tr_last_span_q),
+    .tr_frames          (u_sync.tr_frames_q),
     .tr_good            (u_sync.tr_good_q),
     .tr_miss            (u_sync.tr_miss_q),
     .tr_bad             (u_sync.tr_bad_q),

@@ -45,6 +45,8 @@ module ag_tr_chk #(
     input logic tr_second,
     input logic tr_held,
     input logic [2:0] tr_frac,
+    input logic signed [TIME_W-1:0] tr_last_span,
+    input logic [1:0] tr_frames,
     input logic [3:0] tr_good,
     input logic [3:0] tr_miss,
     input logic [3:0] tr_bad,
@@ -677,6 +679,24 @@ module ag_tr_chk #(
   ap_slip_clears_phase_lock_only :
   assert property (@(posedge clk) disable iff (!active)
       sync_word && tr_slip |=> !tr_phase_lock && tr_freq_lock && tr_refok && !tr_held);
+
+  // SPAN GROWTH
+  ap_frames_range :
+  assert property (@(posedge clk) disable iff (!active) tr_frames != 2'd0);
+
+  ap_growth_cleared_without_reference :
+  assert property (@(posedge clk) disable iff (!active)
+      !tr_refok |-> tr_last_span == 0 && tr_frames == 2'd1);
+
+  // A flywheel frame adds a frame to the growth, up to three.
+  ap_flywheel_counts_frames :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && !tr_confirm && tr_freq_lock |=>
+      !tr_refok || tr_frames == (($past(
+      tr_frames
+  ) == 2'd3) ? 2'd3 : $past(
+      tr_frames
+  ) + 2'd1));
 
   // COVER
   cp_sync_miss :

@@ -800,11 +800,70 @@ def test_two_wide_spans_before_the_reference_is_held_are_a_fine_event():
     assert _sync(loop, (144, 75)) is None
     assert (loop.plock, loop.held, loop.strike, loop.tsync) == (1, 0, 1, 100 - 15456)
     _advance(loop, 482)
-    # a second wide span, 60 over two frames: the loop slips
+    # a second wide span that grew by 35 in one frame: the loop slips
     event = _sync(loop, (144, 40))
-    assert event == 30
-    assert loop.adj == (30 * (40 + 604) * 1085) >> 24 == 1
+    assert event == 35
+    assert loop.adj == (35 * (40 + 604) * 1085) >> 24 == 1
     assert (loop.plock, loop.held, loop.strike, loop.tsync) == (0, 0, 0, 40 - 15456)
+
+
+def test_same_wide_span_twice_places_the_reference():
+    loop = _referenced()
+    _advance(loop, 482)
+    _sync(loop, (144, 100))
+    loop.plock = 1
+    _advance(loop, 482)
+    assert _sync(loop, (144, 28)) is None
+    _advance(loop, 482)
+    # A span that did not grow: the reference sits a run beside the syncs
+    assert _sync(loop, (144, 28)) is None
+    assert (loop.plock, loop.held, loop.strike, loop.tsync) == (1, 0, 0, 28 - 15456)
+
+
+def test_span_after_a_late_sync_is_taken_from_its_growth():
+    loop = _phase_locked(100)
+    _advance(loop, 482)
+    _sync(loop, (144, loop.tsync + 32 - 40))
+    assert (loop.plock, loop.bad, loop.last_span, loop.frames) == (1, 1, 40, 1)
+    loop.fails = 1
+    loop.block_word = 127
+    loop._phase_score(-5, 0, 1)
+    assert loop.plock == 0
+    _advance(loop, 482)
+    # The reference ran on past the late sync, so the span grew by 40 in a frame
+    t = loop.tsync + 32
+    assert _sync(loop, (144, t - 80)) == 40
+
+
+def test_strike_after_a_missed_sync_takes_the_growth_per_frame():
+    loop = _referenced()
+    _advance(loop, 482)
+    _sync(loop, (144, 100))
+    loop.plock = 1
+    _advance(loop, 482)
+    assert _sync(loop, (144, 100, 140)) is None  # no winner, the reference runs on
+    assert (loop.flywheel, loop.miss, loop.frames) == (1, 1, 2)
+    _advance(loop, 482)
+    assert _sync(loop, (144, 40)) is None  # 60 over two frames, the first wide span
+    assert (loop.strike, loop.last_span, loop.frames) == (1, 60, 1)
+    _advance(loop, 482)
+    assert _sync(loop, (144, 10)) == 30
+    assert (loop.plock, loop.tsync) == (0, 10 - 15456)
+
+
+def test_growth_over_frames_and_its_limit():
+    loop = TimingLoop()
+    loop.last_span = 30
+    assert [loop._growth(90)] == [60]
+    loop.frames = 2
+    assert loop._growth(90) == 30 and loop._growth(-31) == -31  # -61 >> 1
+    loop.frames = 3
+    assert loop._growth(90) == (60 * 85) >> 8 == 19
+    assert loop._growth(-90) == (-120 * 85) >> 8 == -40
+    loop.frames, loop.last_span = 1, -1000
+    assert loop._growth(1000) == 1024 and loop._growth(-1000) == 0
+    loop.last_span = 1000
+    assert loop._growth(-1000) == -1024
 
 
 def test_wide_span_of_a_shifted_sync_then_a_held_reference():
