@@ -506,8 +506,9 @@ of them pass.
        before the blank.
      - ``test_flagged_candidate_is_kept_from_the_cross_window_rule``,
        ``test_flagged_runner_up_is_kept_from_the_cross_window_rule``,
-       ``ap_flagged_candidate_never_taken``, ``cp_search_flagged_best``,
-       ``test-lock_after_blank``
+       the model case ``lock_after_blank-seed1903-plus4`` of
+       ``test-model-targets``, ``ap_flagged_candidate_never_taken``,
+       ``cp_search_flagged_best``, ``test-lock_after_blank``
    * - R46
      - Channel seed 7108 at 1.6 Gbit/s and +4%, random start at bit
        1,252. The first tracking window, which took its winner on ``dev``

@@ -260,6 +260,10 @@ NAMED_S = [
            defects=[ch.blank_burst(3640, 480)]),
     _named("lock_random_start-seed1708-plus4", 1200, 1708, 40000, 34,
            start_bit=start_bit(17, 8), pairs=pairs(8)),
+    _named("lock_after_blank-seed1903-plus4", 1600, 1903, 40000, 52,
+           defects=[ch.blank_burst(BLANK_STARTS[3], BLANK_BITS)],
+           deadline=BLANK_STARTS[3] + BLANK_BITS + LOCK_BITS,
+           bits=BLANK_STARTS[3] + BLANK_BITS + LOCK_BITS + CHECK_BITS + 256),
 ]
 NAMED_A = [
     _named("va_lock_lost_sync-seed5505-minus4", 1200, 5505, -40000, 50, start_bit=947,
