@@ -1419,10 +1419,11 @@ window failed ``dev`` (151 eighths, ``dev`` 13) and became the reference,
 and the first locked beat came at bit 7,938 instead of 4,583.
 
 With the fine event then taken from the growth of the span (design review
-R41) we ran the same tests again. In variant S every run of the 1.6
-Gbit/s, random-start, lost-sync, asymmetry and blank tests locked within
-its bound without a slip, all 8 slip runs passed, and 39 of 40 runs passed
-at 1.2 and at 0.8 Gbit/s (seeds 409 and 505, as before). In variant A
+R41) we ran the same tests again, with the halved acquisition gains in
+phase lock. In variant S every run of the 1.6 and 0.8 Gbit/s,
+random-start, lost-sync, asymmetry, blank and cross-window tests locked
+within its bound without a slip, all 8 slip runs passed, and 39 of 40 runs
+passed at 1.2 Gbit/s (seed 409, as before). In variant A
 every lock run locked and all 10 slip runs relocked within 8,000 bits. The
 testbench reads the flags of a relock at the bound, and seed 5403 had both
 set there (its model figures are in the next section). The model table

@@ -151,7 +151,7 @@ the build, and the test runner reads this list.
 
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given.
 - The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
-- `test-model-targets` 2 of 196 cases miss: the named cases of seed 409 (`test-lock_1200`) and seed 505 (`test-lock_800`), each for the cause given under its testbench test.
+- `test-model-targets` 1 of 197 cases misses: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
