@@ -378,8 +378,8 @@ The table gives the figures that ``syn/pnr/check.tcl`` printed for each
 unit that went through the whole flow. Cells and area leave out taps and
 fillers and include the buffers, hold cells and clock tree that the flow
 added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a``,
-``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs`` and
-``ag_eq_line`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
+``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``,
+``ag_eq_line`` and ``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
 row comes from the same flow run with the first version of the
 constraints, which times a unit with one clock exactly as the present one
 does, followed by the same check.
@@ -477,40 +477,20 @@ does, followed by the same check.
      - 7,147
      - 0
      - pass
-
-``ag_vit`` reached detailed routing but did not finish, so it has no row
-and no check result. The ``ag_lvl`` row of the next table comes from an
-earlier run that stopped in detailed routing. The run in the table above
-completed. The flow's own report after global
-routing, which estimates the wires from the global routes and takes the
-worst of both corners, gives this:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Synthesized cells
-     - Worst setup slack after global routing
-     - Setup and hold violations after global routing
    * - ``ag_vit``
-     - 24,391
-     - 677.8
-     - none
-   * - ``ag_lvl``
-     - 16,026
-     - 250.8
-     - none
-
-The detailed routing of ``ag_vit`` was stopped twice, once by the
-out-of-memory killer of the shared machine and once when the shell that
-ran it ended. The routing of ``ag_lvl`` ended the same way. Its
-last count of router violations was 4,461 after the first iteration, and
-that of ``ag_vit`` 1,216 after the third.
+     - 23,593
+     - 3,075.8
+     - 703.0
+     - 61.7
+     - 1,596.0
+     - 29.7
+     - 23,688
+     - 0
+     - pass
 
 ``ag_tr``, ``ag_tr_a``, ``ag_regs_a``, ``ag_eq_fir``, ``ag_eq_grad`` and
-``ag_eq_lms`` were not laid out, and the sync detector of ``ag_tr`` changed
-after the last synthesis of it. The layout sign-off that the specification
-asks for therefore stands for eight units. The RTL of every laid-out unit
+``ag_eq_lms`` were not laid out. The layout sign-off that the
+specification asks for therefore stands for nine units. The RTL of every laid-out unit
 is unchanged since its run.
 
 Gate-level simulation

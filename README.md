@@ -132,7 +132,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +504 ps and A +423 ps, both in the sync detector of `ag_tr` (window distance to the reference correction product); ACS loop +1,118 ps (S) and +1,124 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 142,417 in variant S (`ag_eq` 64,335, `ag_vit` 27,352, `ag_tr` 19,576, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176) and 149,146 in variant A (`ag_vit` 24,754, `ag_tr` 18,476, `ag_interp` 10,203) | `make synth`, `make synth-a` |
-| Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
+| Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | `e2e_directed` (S) and `va_e2e_800` (A) pass on the netlists with the ASAP7 cell models, every beat compared with the model; every listed control output known after a reset from X in both variants. Run on the netlists of the RTL before the last change of the sync detector of `ag_tr`, not again since | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.8% of branches over the passing runs, every cover point of the test plan hit (two exclusions of cover points, with their reasons), measured before `lock_cross_window` was added. That test alone reaches `cp_cross_window_runner` (1 hit), and its exclusion is removed | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
@@ -156,6 +156,6 @@ the build, and the test runner reads this list.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
-- `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants), `ag_apb_bridge`, `ag_interp`, `ag_lvl`, `ag_regs` and `ag_eq_line` pass every check. `ag_vit` reached global routing with no setup or hold violation (+678 ps), but its detailed routing did not finish on the loaded machine. `ag_tr` and `ag_tr_a` (whose sync detector changed in this release), `ag_regs_a` and the other sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out.
+- `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants), `ag_apb_bridge`, `ag_interp`, `ag_lvl`, `ag_regs`, `ag_eq_line` and `ag_vit` pass every check. `ag_tr` and `ag_tr_a` (whose sync detector changed in this release), `ag_regs_a` and the other sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out.
 - `make gate` passed on the netlists of the RTL before the last change of the sync detector of `ag_tr` and has not been run on the present netlists.
 - Release 1.0 is not declared, because the layout sign-off above is not complete, `make gate` has not run on the present netlists, and the lock and slip tests listed above fail.
