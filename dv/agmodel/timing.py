@@ -385,7 +385,7 @@ class TimingLoop:
         winner = window.accepted(self._track_margin(flock_before), flock_before)
         pos = window.dist
         span = t - pos
-        dev = window.best - SYNC_TOTAL - ((span * RATE_SCALE) >> (16 + self.second))
+        dev = self._track_dev(window.best, span)
         event = None
         if winner:
             self.accepted = (window.best, pos)
@@ -411,6 +411,10 @@ class TimingLoop:
             self.refok = 0
         self._correction(event, pos)
         return event
+
+    def _track_dev(self, total, span):
+        """dev of a tracking window, with 611/65536 for 144/15456."""
+        return total - SYNC_TOTAL - ((span * RATE_SCALE) >> (16 + self.second))
 
     def _track_margin(self, flock_before):
         """Before frequency lock the two-frame window takes its winner on dev
@@ -510,10 +514,7 @@ class TimingLoop:
         """A confirmed sync in phase lock once the reference is held."""
         f = self.fields
         tol = f["phase_tol"]
-        clipped = _clampw(span, -tol, tol)
-        moved = self.frac + clipped
-        self.tsync = t - FRAME - (moved >> 3)
-        self.frac = moved & 7
+        self._run_on(t, _clampw(span, -tol, tol))
         if abs(span) <= tol:
             self.good = min(self.good + 1, 15)
             self.bad = max(self.bad - 1, 0)
@@ -527,6 +528,13 @@ class TimingLoop:
             self._place(pos)
         else:
             self._frame_in_lock()
+
+    def _run_on(self, t, clipped):
+        """The held reference one frame on and an eighth of the clipped
+        span towards the sync, the eighths of an eighth kept in frac."""
+        moved = self.frac + clipped
+        self.tsync = t - FRAME - (moved >> 3)
+        self.frac = moved & 7
 
     def _place(self, pos):
         """The reference placed on the sync at distance pos."""
@@ -635,22 +643,7 @@ class TimingLoop:
         due = self._event_steps(event)
 
         # Loop step with the gear chosen by plock and good before this word
-        if good_before < ACQUIRED_GOOD:
-            kp = (self.gain >> C.LG_KP_ACQ) & 0xF
-            ki = (self.gain >> C.LG_KI_ACQ) & 0xF
-
-            # Halved acquisition gains from phase lock to the second good sync.
-            # At 0.8 Gbit/s a DCO code is twice the step it is at 1.6 Gbit/s,
-            # and the full gains let the phase noise cross a bit edge.
-            if plock_before:
-                kp = min(kp + self.LOCKED_ACQ_STEP, 15)
-                ki = min(ki + self.LOCKED_ACQ_STEP, 15)
-        else:
-            kp = (self.gain >> C.LG_KP_TRK) & 0xF
-            ki = (self.gain >> C.LG_KI_TRK) & 0xF
-            if good_before < SETTLED_GOOD:
-                kp = max(kp - 1, 0)
-                ki = max(ki - 1, 0)
+        kp, ki = self.gear_shifts(plock_before, good_before)
         result = self._loop_step(phase_error, defect, due, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value,
@@ -671,6 +664,26 @@ class TimingLoop:
             }
         )
         return result
+
+    def gear_shifts(self, plock, good):
+        """KP and KI shifts of the live gain word for plock and good."""
+        if good < ACQUIRED_GOOD:
+            kp = (self.gain >> C.LG_KP_ACQ) & 0xF
+            ki = (self.gain >> C.LG_KI_ACQ) & 0xF
+
+            # Halved acquisition gains from phase lock to the second good sync.
+            # At 0.8 Gbit/s a DCO code is twice the step it is at 1.6 Gbit/s,
+            # and the full gains let the phase noise cross a bit edge.
+            if plock:
+                kp = min(kp + self.LOCKED_ACQ_STEP, 15)
+                ki = min(ki + self.LOCKED_ACQ_STEP, 15)
+            return kp, ki
+        kp = (self.gain >> C.LG_KP_TRK) & 0xF
+        ki = (self.gain >> C.LG_KI_TRK) & 0xF
+        if good < SETTLED_GOOD:
+            kp = max(kp - 1, 0)
+            ki = max(ki - 1, 0)
+        return kp, ki
 
     def _start_value(self):
         return self.dco_init
