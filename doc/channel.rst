@@ -368,9 +368,12 @@ block. Everything behind the ADC is real-valued:
 - the prefilter does not floor, and a crossing fraction is the exact
   ratio |a|/(|a| + |b|) instead of the nearest eighth;
 - pair totals, their reference points and the sync timing keep real
-  distances, ``dev`` takes the exact slope 144/15456 in place of 1/128,
-  the fine event and its reference correction use 1/15456 exactly, and in
-  phase lock the reference moves by exactly an eighth of the clipped span;
+  distances, ``dev`` takes the exact slope 144/15456 in place of
+  611/65536 in a tracking window and 1/128 in the cross-window rule, the
+  growth of the span is divided exactly by the frames it covers (85/256
+  stands for a third in the bit-exact model), the reference correction
+  of a fine event uses 1/15456 exactly, and in phase lock the reference
+  moves by exactly an eighth of the clipped span;
 - a crossing scores on the real fraction, with the bounds at which the
   nearest eighth changes score;
 - the loop filter keeps the DCO word real, and the front end uses the real
@@ -387,8 +390,12 @@ values of the bit-exact model. The twin takes the window maximum,
 SYNC_MARGIN acceptance, search and tracking windows, phase score and slip
 detection from the bit-exact timing model itself (``twin.RealSync``
 derives from ``timing.TimingLoop``) and overrides only the arithmetic
-above. Its loop shifts gear on ``good`` and restarts the frequency from its
-start value on a loss of frequency lock, as the bit-exact loop does.
+above. The limit of 1,024 eighths on the growth and the count of three
+frames are rules of the sync timing, so the twin keeps them. Its loop
+takes the gear shifts of the bit-exact loop from ``plock`` and ``good``,
+including the halved acquisition gains of variant S in phase lock, and
+restarts the frequency from its start value on a loss of frequency lock,
+as the bit-exact loop does.
 
 The variant A twin (``twin.TwinA``) takes the same 7-bit ADC words as the
 bit-exact model, since the instants are fixed. Its NCO keeps real

@@ -126,13 +126,20 @@ class RealPairs(timing.PairTracker):
 
 
 class RealSync(timing.TimingLoop):
-    """Window sync detector, phase score and lock detector of the bit-exact
-    model, fed with real crossings.
+    """Window sync detector, phase score, lock detector and gear of the
+    bit-exact model, fed with real crossings.
 
-    The window, acceptance and lock rules are those of TimingLoop.
-    The sync timing keeps real distances and takes dev, the fine event and
-    its reference correction with the exact constants, and the reference
-    moves by exactly an eighth of the clipped span.
+    Every window, acceptance, confirmation, lock and gear rule is inherited.
+    Only the arithmetic that the registers round differs:
+
+    - dev and the cross-window total check take 144/15456 exactly, in
+      place of 611/65536 and 1/128.
+    - The growth of the span is divided by the frames exactly, a third
+      included (85/256 in the bit-exact model). Its limit of 1,024 eighths
+      and the count of three frames are rules of the sync timing and stay.
+    - The held reference moves by exactly an eighth of the clipped span,
+      so frac stays 0.
+    - The reference correction of a fine event takes 1/15456 exactly.
     """
 
     def reset(self):
@@ -143,91 +150,43 @@ class RealSync(timing.TimingLoop):
 
     def detect(self, positions, score, defect):
         """Sync timing and lock flags of one word. Returns the fine event
-        error or None, with flock and good before the word."""
-        flock_before = self.flock
-        good_before = self.good
+        error or None, with flock, plock and good before the word."""
+        before = (self.flock, self.plock, self.good)
         pair = self.pairs.step(defect, positions)
-        self._phase_score(0 if defect else score, defect, flock_before)
+        self._phase_score(0 if defect else score, defect, before[0])
         plock_block = self.plock
-        event = self._sync_timing(pair, defect, flock_before, plock_block)
+        event = self._sync_timing(pair, defect, before[0], plock_block)
         self._lock_flags(plock_block, event)
-        return event, flock_before, good_before
+        return (event,) + before
 
-    def _close(self, t, flock_before, plock_now):
-        f = self.fields
-        window = self.window
-        winner = window.accepted(self._track_margin(flock_before), flock_before)
-        pos = window.dist
-        span = t - pos
-        frames = 1 << self.second
-        dev = window.best - SYNC_EIGHTHS - span * SYNC_EIGHTHS / (FRAME_EIGHTHS * frames)
-        event = None
-        if winner:
-            self.accepted = (window.best, pos)
-        if winner and abs(dev) <= f["total_tol"]:
-            event = self._confirmed(t, pos, span, plock_now)
-        elif flock_before:
-            self.tsync = t - FRAME_EIGHTHS
-            self.miss = min(self.miss + 1, 15)
-            self.flywheel = 1
-        elif not self.second:
-            self.tsync = t - FRAME_EIGHTHS
-            self.second = 1
-        else:
-            self.refok = 0
-        if event is not None:
-            self.adj = event * (pos + timing.CORRECTION_LAG) / FRAME_EIGHTHS
-            self.adj_wait = timing.ADJ_WAIT
-        return event
+    def gains(self, plock, good):
+        """KP and KI as real gains, from the shifts of the gear."""
+        kp, ki = self.gear_shifts(plock, good)
+        return 2.0 ** (8 - kp), 2.0 ** -ki
+
+    def _track_dev(self, total, span):
+        return total - SYNC_EIGHTHS - span * SYNC_EIGHTHS / (FRAME_EIGHTHS * (1 << self.second))
+
+    def _dev(self, total, span, frames_log2):
+        return total - SYNC_EIGHTHS - span * SYNC_EIGHTHS / (FRAME_EIGHTHS * (1 << frames_log2))
 
     def _correction(self, event, pos):
         if event is not None:
             self.adj = event * (pos + timing.CORRECTION_LAG) / FRAME_EIGHTHS
             self.adj_wait = timing.ADJ_WAIT
 
-    def _dev(self, total, span, frames_log2):
-        return total - SYNC_EIGHTHS - span * SYNC_EIGHTHS / (FRAME_EIGHTHS * (1 << frames_log2))
+    def _growth(self, span):
+        growth = (span - self.last_span) / self.frames
+        return min(max(growth, -timing.EVENT_LIMIT), timing.EVENT_LIMIT)
 
-    def _confirmed(self, t, pos, span, plock_now):
-        f = self.fields
-        event = None
-        self.miss = 0
-        if not plock_now:
-            error = span / (1 << self.second)
-            if abs(error) > 4 * f["fine_dead"]:
-                event = error
-            self.tsync = pos - FRAME_EIGHTHS
-            self.flock = 1
-            self.second = 0
-        elif not self.held:
-            if abs(span) <= 4 * f["fine_dead"]:
-                self.tsync = pos - FRAME_EIGHTHS
-                self.held = 1
-                self.good = 1
-                self.strike = 0
-            elif not self.strike:
-                self.tsync = t - FRAME_EIGHTHS
-                self.strike = 1
-            else:
-                event = span / 2.0
-                self.tsync = pos - FRAME_EIGHTHS
-                self.plock = 0
-        else:
-            self._phase_sync(t, pos, span)
-        return event
+    def _run_on(self, t, clipped):
+        self.tsync = t - FRAME_EIGHTHS - clipped / 8.0
 
-    def _phase_sync(self, t, pos, span):
-        f = self.fields
-        tol = f["phase_tol"]
-        self.tsync = t - FRAME_EIGHTHS - min(max(span, -tol), tol) / 8.0
-        if abs(span) <= tol:
-            self.good = min(self.good + 1, 15)
-            self.bad = max(self.bad - 1, 0)
-            return
-        self.bad = min(self.bad + 1, 15)
-        if self.bad >= f["unlock_count"]:
-            self.plock = 0
-            self.tsync = pos - FRAME_EIGHTHS
+
+class RealSyncA(RealSync):
+    """Variant A keeps the full acquisition gains in phase lock."""
+
+    LOCKED_ACQ_STEP = timing.NcoLoop.LOCKED_ACQ_STEP
 
 
 def crossing_score(fraction):
@@ -253,6 +212,7 @@ class Twin:
     """
 
     dco_latency = DCO_LATENCY
+    sync_class = RealSync
 
     def __init__(self, coefficients, registers=None):
         values = dict(STATIC_RESET)
@@ -278,18 +238,6 @@ class Twin:
         gain = self.loop_gain
         self.dc_gain = 2.0 ** -_field(gain, C.LG_DC)
         self.asym_step = 2.0 ** (8 - _field(gain, C.LG_ASYM))
-        kp_trk = _field(gain, C.LG_KP_TRK)
-        ki_trk = _field(gain, C.LG_KI_TRK)
-        self.kp = (
-            2.0 ** (8 - _field(gain, C.LG_KP_ACQ)),
-            2.0 ** (8 - max(kp_trk - 1, 0)),
-            2.0 ** (8 - kp_trk),
-        )
-        self.ki = (
-            2.0 ** -_field(gain, C.LG_KI_ACQ),
-            2.0 ** -max(ki_trk - 1, 0),
-            2.0 ** -ki_trk,
-        )
 
         # conditioning
         self.dc = [0.0] * C.NLANE
@@ -306,7 +254,9 @@ class Twin:
         # timing
         self.x_last = [0.0, 0.0]
         self.d_last = 0.0
-        self.sync = RealSync(lock_cfg=self.lock_cfg, lock_time=self.lock_time)
+        self.sync = self.sync_class(
+            loop_gain=self.loop_gain, lock_cfg=self.lock_cfg, lock_time=self.lock_time
+        )
         self.integrator = self.dco_init
         self.correction = [0.0, 0.0, 0.0]
 
@@ -388,14 +338,9 @@ class Twin:
         phase_error = 0.0 if defect else sum(errors)
 
         # sync detector and lock
-        event, flock_before, good_before = self.sync.detect(positions, score, defect)
-        if good_before < timing.ACQUIRED_GOOD:
-            gear = 0
-        elif good_before < timing.SETTLED_GOOD:
-            gear = 1
-        else:
-            gear = 2
-        result = self._loop(phase_error, defect, event, gear)
+        event, flock_before, plock_before, good_before = self.sync.detect(positions, score, defect)
+        kp, ki = self.sync.gains(plock_before, good_before)
+        result = self._loop(phase_error, defect, event, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value
         if flock_before and not self.sync.flock:
@@ -406,7 +351,7 @@ class Twin:
     def _start_value(self):
         return self.dco_init
 
-    def _loop(self, phase_error, defect, event, gear):
+    def _loop(self, phase_error, defect, event, kp, ki):
         # The bit-exact loop adds the correction three words after the
         # event, so the twin keeps that delay and drops only the rounding.
         correction = 0.0
@@ -419,9 +364,9 @@ class Twin:
         if defect:
             raw = self.integrator
         else:
-            raw = self.integrator + phase_error * self.kp[gear]
+            raw = self.integrator + phase_error * kp
             self.integrator = min(
-                max(self.integrator + phase_error * self.ki[gear] + due, self.dco_min), self.dco_max
+                max(self.integrator + phase_error * ki + due, self.dco_min), self.dco_max
             )
         return min(max(raw, self.dco_min), self.dco_max)
 
@@ -471,6 +416,8 @@ class TwinA(Twin):
     the ADC words are the same 7-bit words as the bit-exact model's.
     """
 
+    sync_class = RealSyncA
+
     def __init__(self, coefficients, registers=None):
         values = dict(STATIC_RESET)
         values.update(registers or {})
@@ -494,7 +441,7 @@ class TwinA(Twin):
         self.locks.append(self.sync.plock)
         return step, corr
 
-    def _loop(self, phase_error, defect, event, gear):
+    def _loop(self, phase_error, defect, event, kp, ki):
         # A relative frequency change r is a relative step change of -r.
         correction = 0.0
         if event is not None:
@@ -505,9 +452,9 @@ class TwinA(Twin):
         step = self.integrator
         if defect:
             return step, 0.0
-        raw = step - phase_error * self.kp[gear]
+        raw = step - phase_error * kp
         self.integrator = min(
-            max(self.integrator - phase_error * self.ki[gear] + due, 16384.0), self.nco_max
+            max(self.integrator - phase_error * ki + due, 16384.0), self.nco_max
         )
         return step, raw - step
 

@@ -257,16 +257,18 @@ def test_twin_loop_signs_and_event():
     from agmodel.twin import TwinA
 
     twin = TwinA(np.eye(1, C.NTAP, C.COEF_CENTER)[0], {"NCO_INIT": START})
-    step, corr = twin._loop(3.0, 0, None, 0)
+    gains = twin.sync.gains(0, 0)
+    assert gains == (32.0, 1 / 16)
+    step, corr = twin._loop(3.0, 0, None, *gains)
     # KP_ACQ = 3 and KI_ACQ = 4 as real gains, signs reversed
     assert (step, corr) == (START, -3.0 * 32)
     assert twin.integrator == START - 3.0 / 16
     before = twin.integrator
-    twin._loop(0.0, 0, 300, 0)
+    twin._loop(0.0, 0, 300, *gains)
     for _ in range(3):
-        twin._loop(0.0, 0, None, 0)
+        twin._loop(0.0, 0, None, *gains)
     assert math.isclose(twin.integrator, before * (1 + 300 / 15456))
-    assert twin._loop(5.0, 1, None, 0) == (twin.integrator, 0.0)
+    assert twin._loop(5.0, 1, None, *gains) == (twin.integrator, 0.0)
 
 
 def test_twin_tracks_a_fast_channel():

@@ -108,3 +108,181 @@ def test_twin_locks_from_4_percent_within_8000_bits(ppm):
     locks = model.lock_trace()
     assert locks[-1000:].all()
     assert position[np.flatnonzero(locks == 0)[-1] + 1] < 8000
+
+
+# SYNC RULES OF THE TWIN AGAINST THE BIT-EXACT LOOP
+def _fill(loop, total, dist, runner=0):
+    window = loop.window
+    window.reset()
+    window.best = total
+    window.rank = 2 * total
+    window.dist = dist
+    window.runner = 2 * runner
+    window.wide = window.narrow = 1
+
+
+def _sync(loop, candidate):
+    """A word whose window closes with the winner (total, pos, runner), or
+    the word of an open window when candidate is None."""
+    plock = loop.plock
+    if candidate is None:
+        event = loop._sync_timing(None, 0, loop.flock, plock)
+    elif not loop.refok:
+        _fill(loop, *candidate)
+        loop.swords = 512
+        loop.window.dist -= 32
+        event = loop._sync_timing(None, 0, loop.flock, plock)
+    else:
+        _fill(loop, *candidate)
+        event = loop._close(loop.tsync + 32, loop.flock, plock)
+        loop._frequency_loss()
+        loop.window.reset()
+    loop._lock_flags(plock, event)
+    return event
+
+
+def _frame(loop, candidate):
+    """The next tracking window, one frame on, closed with candidate."""
+    for _ in range(482):
+        _sync(loop, None)
+    return _sync(loop, candidate)
+
+
+def _frequency_locked(loop):
+    assert _sync(loop, (144, 100)) is None
+    assert _frame(loop, (144, 100)) is None
+    assert (loop.refok, loop.flock, loop.tsync) == (1, 1, 100 - 15456)
+    return loop
+
+
+def _both():
+    return [_frequency_locked(timing.TimingLoop()), _frequency_locked(twin.RealSync())]
+
+
+def _state(loop):
+    return (loop.flock, loop.plock, loop.held, loop.strike, loop.good, loop.last_span, loop.frames)
+
+
+def test_twin_takes_the_growth_of_a_wide_span_in_phase_lock():
+    for loop in _both():
+        loop.plock = 1
+        # span 25 is past 4 * FINE_DEAD, so the reference runs on once
+        assert _frame(loop, (144, 75)) is None
+        assert _state(loop) == (1, 1, 0, 1, 0, 25, 1)
+        assert loop.tsync == 100 - 15456
+        # span 60 grew by 35 in a frame: a fine event of 35 and no phase lock
+        assert _frame(loop, (144, 40)) == 35
+        assert _state(loop) == (1, 0, 0, 0, 0, 0, 1)
+        assert loop.tsync == 40 - 15456
+    exact, real = _both()
+    for loop in (exact, real):
+        loop.plock = 1
+        _frame(loop, (144, 75))
+        _frame(loop, (144, 40))
+    # correction 35 * (40 + 604) / 15456, rounded down by the bit-exact loop
+    assert exact.adj == 1
+    assert real.adj == pytest.approx(35 * 644 / 15456)
+
+
+def test_twin_places_the_reference_on_the_same_wide_span_twice():
+    for loop in _both():
+        loop.plock = 1
+        assert _frame(loop, (144, 28)) is None
+        assert _state(loop) == (1, 1, 0, 1, 0, 72, 1)
+        # span 72 again, a sync a run beside the reference: placed, no event
+        assert _frame(loop, (144, 28)) is None
+        assert _state(loop) == (1, 1, 0, 0, 0, 0, 1)
+        assert loop.tsync == 28 - 15456
+
+
+def test_twin_divides_the_growth_by_the_frames_run_on():
+    exact, real = _both()
+    for loop in (exact, real):
+        # two windows without a clear winner (lead 4 against a margin of 8)
+        assert _frame(loop, (144, 100, 140)) is None
+        assert _frame(loop, (144, 100, 140)) is None
+        assert (loop.flock, loop.miss, loop.frames, loop.tsync) == (1, 2, 3, 100 - 15456)
+    # span 90 over three frames: 90 * 85 >> 8 in the bit-exact loop, 30 in the twin
+    assert _frame(exact, (144, 10)) == 29
+    assert _frame(real, (144, 10)) == pytest.approx(30.0)
+    for loop in (exact, real):
+        assert (loop.miss, loop.frames, loop.tsync) == (0, 1, 10 - 15456)
+
+
+def test_twin_takes_the_growth_after_a_late_sync_in_held_lock():
+    for loop in _both():
+        loop.plock = 1
+        assert _frame(loop, (144, 80)) is None  # span 20, held
+        assert _state(loop) == (1, 1, 1, 0, 1, 0, 1)
+        # span 40 outside PHASE_TOL: the reference runs on 4/8 of an eighth
+        # towards the sync and the gear still moves on
+        assert _frame(loop, (144, 40)) is None
+        assert (loop.bad, loop.good, loop.last_span, loop.frames) == (1, 2, 40, 1)
+        assert loop.tsync - loop.frac / 8 == 80 - 15456 - 0.5
+
+        # a missed window in held lock also moves the gear on
+        assert _frame(loop, (144, 40, 140)) is None
+        assert (loop.miss, loop.good, loop.frames) == (1, 3, 2)
+
+        # phase lock cleared by the score, then span 120 over two frames
+        loop.plock = 0
+        loop._lock_flags(1, None)
+        assert _frame(loop, (144, loop.tsync + 32 * 483 - 120)) == 40
+
+
+def test_twin_takes_a_clear_winner_that_fails_dev_over_two_frames():
+    for loop in (timing.TimingLoop(), twin.RealSync()):
+        assert _sync(loop, (144, 100)) is None
+        assert _frame(loop, (160, 100)) is None  # dev 16
+        assert (loop.second, loop.frames) == (1, 2)
+        for _ in range(20):
+            _sync(loop, None)
+        assert _frame(loop, (160, 244)) is None  # dev 14
+        assert (loop.refok, loop.second, loop.flock, loop.frames) == (1, 0, 0, 1)
+        assert loop.tsync == 244 - 15456
+
+
+def test_twin_gears_follow_the_bit_exact_shifts():
+    # KP_ACQ 3, KI_ACQ 4, KP_TRK 7, KI_TRK 9 at reset
+    expected = {
+        (0, 0): (32.0, 1 / 16),
+        (1, 0): (16.0, 1 / 32),
+        (1, 1): (16.0, 1 / 32),
+        (1, 2): (4.0, 1 / 256),
+        (1, 5): (4.0, 1 / 256),
+        (1, 6): (2.0, 1 / 512),
+    }
+    sync = twin.RealSync()
+    for (plock, good), gains in expected.items():
+        assert sync.gains(plock, good) == gains
+    variant_a = twin.RealSyncA()
+    assert variant_a.gains(1, 0) == variant_a.gains(0, 0) == (32.0, 1 / 16)
+    assert variant_a.gains(1, 2) == (4.0, 1 / 256)
+
+
+def _integral(model, plock):
+    model.sync.flock = 1
+    model.sync.plock = plock
+    model.x_last = [40.0, 40.0]
+    model.d_last = 40.0
+    before = model.integrator
+    model._timing([-20.0, -40.0, -40.0, -40.0], 0)
+    return model.integrator - before
+
+
+@pytest.mark.parametrize("variant, ratio", [(twin.Twin, 0.5), (twin.TwinA, 1.0)])
+def test_twin_halves_the_locked_acquisition_gains_of_variant_s_only(variant, ratio):
+    coefficients = np.eye(1, C.NTAP, C.COEF_CENTER).reshape(-1)
+    free = _integral(variant(coefficients), 0)
+    locked = _integral(variant(coefficients), 1)
+    # the crossing at 2 + 8/3 eighths gives a phase error of 4/3
+    assert abs(free) == pytest.approx(4 / 3 / 16)
+    assert locked == pytest.approx(ratio * free)
+
+
+def test_twin_sync_overrides_only_the_arithmetic():
+    own = {name for name in vars(twin.RealSync) if not name.startswith("__")}
+    assert own == {
+        "reset", "detect", "gains", "_track_dev", "_dev",
+        "_correction", "_growth", "_run_on",
+    }
