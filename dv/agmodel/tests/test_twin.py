@@ -242,6 +242,22 @@ def test_twin_takes_a_clear_winner_that_fails_dev_over_two_frames():
         assert loop.tsync == 244 - 15456
 
 
+def test_twin_keeps_the_margin_in_the_one_frame_window_only():
+    for loop in (timing.TimingLoop(), twin.RealSync()):
+        assert _sync(loop, (144, 100)) is None
+        # a lead of 7 eighths against a margin of 8 before frequency lock
+        assert _frame(loop, (144, 100, 137)) is None
+        assert (loop.refok, loop.flock, loop.second) == (1, 0, 1)
+        # the two-frame window takes it on dev alone, span 496 over two frames
+        for _ in range(20):
+            _sync(loop, None)
+        assert _frame(loop, (146, 244, 139)) == 248
+        assert (loop.flock, loop.second) == (1, 0)
+        # and in frequency lock the one-frame window needs the margin again
+        assert _frame(loop, (144, 100, 137)) is None
+        assert (loop.miss, loop.flywheel, loop.frames) == (1, 1, 2)
+
+
 def test_twin_gears_follow_the_bit_exact_shifts():
     # KP_ACQ 3, KI_ACQ 4, KP_TRK 7, KI_TRK 9 at reset
     expected = {
