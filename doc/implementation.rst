@@ -488,10 +488,18 @@ does, followed by the same check.
      - 0
      - pass
 
-``ag_tr``, ``ag_tr_a``, ``ag_regs_a``, ``ag_eq_fir``, ``ag_eq_grad`` and
-``ag_eq_lms`` were not laid out. The layout sign-off that the
-specification asks for therefore stands for nine units. The RTL of every laid-out unit
-is unchanged since its run.
+``ag_tr_a``, ``ag_regs_a``, ``ag_eq_fir``, ``ag_eq_grad`` and
+``ag_eq_lms`` were not laid out to the end. The layout sign-off that the
+specification asks for therefore stands for nine units. The RTL of every
+laid-out unit is unchanged since its run.
+
+A run of ``ag_tr`` on the present RTL was stopped in global routing. Its
+worst setup slack at the slow corner was +371 ps after floorplan, +25 ps
+after placement and +10 ps after clock tree synthesis, on the path from
+the best distance of the sync window (``tr_bdist_q``) through the
+fine-event decision to the sum of the score block (``tr_bsum_q``). The
+span growth rule put a subtract, a multiply by 85 and a clamp on that
+path, so we expect to retime it before the next run.
 
 Gate-level simulation
 ---------------------

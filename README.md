@@ -38,9 +38,11 @@ pclk domain                  clk domain
   anti-windup. The sync is the best pair of runs in a window of one frame
   plus the capture range, ranked by its total less half the imbalance of
   its runs and accepted when it leads the runner-up by a programmable
-  margin. A search window without a clear winner takes the sync that lies
-  one frame after a candidate of the window before it. The sync spacing
-  gives the frequency error. The lock detector
+  margin. A search window can also take the sync that lies one frame
+  after a candidate of the window before it, unless that candidate was
+  followed by a pair over the run limit. The growth of the sync spacing per
+  frame gives the frequency error, and in variant S the acquisition gains
+  are halved from phase lock until the syncs hold the reference. The lock detector
   takes phase lock from a score of the crossings over blocks of words and
   drops it on a slip, seen on the syncs, or on a sustained phase error. In
   variant A the loop steers the NCO step and phase correction.
@@ -115,26 +117,26 @@ no wire load. The layout figures are per unit, from `make pnr`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.10e-2 against 1.09e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
-| The same with fixed MMSE coefficients and both loops off | for comparison | 1.19e-2 against 1.18e-2 (1.01x), no slip in either | `make ber-fixed` |
+| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.089e-2 against 1.085e-2 (1.00x) over 1,004,640 bits, no slip in either | `make ber` |
+| The same with fixed MMSE coefficients and both loops off | for comparison | 1.189e-2 against 1.175e-2 (1.01x), no slip in either | `make ber-fixed` |
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.94e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
-| The same at 1.2 Gbit/s | within 1.5x of the twin | 3.73e-3 against 3.63e-3 (1.03x), no slip in either, measured before the change of the sync detector and not run again | `make ber-a-1200` |
-| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.72e-3 against 9.54e-3 (1.02x), no slip in either, measured before the change of the sync detector and not run again | `make ber-a-800` |
-| Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2, 39 of 40 at 0.8 Gbit/s (one run with bit slips after lock) | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
+| The same at 1.2 Gbit/s | within 1.5x of the twin | 3.77e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
+| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.76e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
+| Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
 | The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
 | The same with extreme asymmetry, and after a 2,000-bit blank | every run | every run in both variants, though in S the first lock of seed 1903 at +4%, before the blank, comes at bit 9,755 (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 20 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | The same from a start point at which the cross-window rule takes the runner-up of the second search window, 1.6 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 5,006 | `make test-lock_cross_window` |
-| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 9 of 10 in A | `make test-slip`, `test-va_slip` |
-| Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
+| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
+| Steady-state RMS timing error | at most 3% of T | 1.22% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +504 ps and A +423 ps, both in the sync detector of `ag_tr` (window distance to the reference correction product); ACS loop +1,118 ps (S) and +1,124 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 142,417 in variant S (`ag_eq` 64,335, `ag_vit` 27,352, `ag_tr` 19,576, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176) and 149,146 in variant A (`ag_vit` 24,754, `ag_tr` 18,476, `ag_interp` 10,203) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
-| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | `e2e_directed` (S) and `va_e2e_800` (A) pass on the netlists with the ASAP7 cell models, every beat compared with the model; every listed control output known after a reset from X in both variants. Run on the netlists of the RTL before the last change of the sync detector of `ag_tr`, not again since | `make gate` |
-| Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.8% of branches over the passing runs, every cover point of the test plan hit (two exclusions of cover points, with their reasons), measured before `lock_cross_window` was added. That test alone reaches `cp_cross_window_runner` (1 hit), and its exclusion is removed | `make coverage` |
+| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | `e2e_directed` (S) and `va_e2e_800` (A) pass on the netlists with the ASAP7 cell models, every beat compared with the model; every listed control output known after a reset from X in both variants. Run on the netlists of an earlier `ag_tr`, before the sync detector changes of the last two releases, and not on the present netlists | `make gate` |
+| Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.5% of branches over the passing runs, every cover point of the test plan hit, `cp_cross_window_runner` by `lock_cross_window` (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
 | Interpolator unit test | every cycle against the model | 7 of 7 cases | `make test-interp` |
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
@@ -152,10 +154,15 @@ the build, and the test runner reads this list.
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given.
 - The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
 - `test-model-targets` 1 of 197 cases misses: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test.
+- Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
+- A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
+- A model sweep at 0.8 Gbit/s outside the test lists (seeds 500 to 519, ±4%, four enable edges, 160 runs) found seed 518 at +4% with enable at edge 46 never locking and seed 500 at -4% at edge 46 locking at bit 8,398. It was run with an earlier rule set of this release (before the span growth rule and the mark on a pair before an ineligible neighbour) and has not been run again. Neither case is traced.
+- The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
-- `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants), `ag_apb_bridge`, `ag_interp`, `ag_lvl`, `ag_regs`, `ag_eq_line` and `ag_vit` pass every check. `ag_tr` and `ag_tr_a` (whose sync detector changed in this release), `ag_regs_a` and the other sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out.
-- `make gate` passed on the netlists of the RTL before the last change of the sync detector of `ag_tr` and has not been run on the present netlists.
-- Release 1.0 is not declared, because the layout sign-off above is not complete, `make gate` has not run on the present netlists, and the lock and slip tests listed above fail.
+- `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants), `ag_apb_bridge`, `ag_interp`, `ag_lvl`, `ag_regs`, `ag_eq_line` and `ag_vit` pass every check. `ag_tr_a`, `ag_regs_a` and the other sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out to the end.
+- The timing of `ag_tr` is thin in layout. A run of `make pnr UNIT=ag_tr` on the present RTL reached +10 ps of setup slack at the slow corner after clock tree synthesis (+371 ps after floorplan), on the path from the best distance of the sync window (`tr_bdist_q`) through the fine-event decision to the score block sum (`tr_bsum_q`), which the span growth rule of this release lengthened. The run was stopped in global routing to leave the machine to the CI run, so `ag_tr` has no sign-off figure.
+- `make gate` passed on the netlists of the RTL before the sync detector changes of this release and has not been run on the present netlists.
+- Release 1.0 is not declared, because the layout sign-off above is not complete and `make gate` has not run on the present netlists.
