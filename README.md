@@ -143,8 +143,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
 | Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43), 1 waived (M24) | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 550 s on 8 cores from a clean clone with an empty HOME, with `make synth-a` beside it (273 s in an earlier run on an idle machine) | `.ci/run` |
-| Wall time of the whole CI run | about 30 minutes | about 1,900 s: lint, test and elab 550 s, then 1,334 s with `make mutants` (four workers, lower priority), `make ber ber-fixed ber-a` and `make formal` side by side. The coverage step failed in that run on `cp_cross_window_runner`, which was then excluded with its reason, so coverage and the steps after it were run again on the same clone by the same commands. That cover point is now reached by `lock_cross_window` | `.ci/run` |
+| Wall time of `make lint test elab` | about 10 minutes | 689 s on 8 cores from a clean clone with an empty HOME, with two layouts and `make synth synth-a` beside it (273 s in an earlier run on an idle machine) | `.ci/run` |
+| Wall time of the whole CI run | about 30 minutes | 2,461 s in the same run and on the same loaded machine. Its `make formal` failed there, because the three `formal-vit` tasks reached the 1,200 s wall-clock limit of each task, and `make formal-vit` alone on the same clone then passed (tasks of 237 s, 331 s and 479 s). The other proofs, coverage, mutants and BER runs passed in that run. The CI run of the previous release took 1,722 s | `.ci/run` |
 
 ## Known issues
 
@@ -164,5 +164,6 @@ the build, and the test runner reads this list.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants), `ag_apb_bridge`, `ag_interp`, `ag_lvl`, `ag_regs`, `ag_eq_line` and `ag_vit` pass every check. `ag_tr_a`, `ag_regs_a` and the other sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out to the end.
 - The timing of `ag_tr` is thin in layout. A run of `make pnr UNIT=ag_tr` on the present RTL reached +10 ps of setup slack at the slow corner after clock tree synthesis (+371 ps after floorplan), on the path from the best distance of the sync window (`tr_bdist_q`) through the fine-event decision to the score block sum (`tr_bsum_q`), which the span growth rule of this release lengthened. The run was stopped in global routing to leave the machine to the CI run, so `ag_tr` has no sign-off figure.
+- The three `formal-vit` tasks took 237 s, 331 s and 479 s alone, and twice reached their wall-clock limit of 1,200 s each when layouts and synthesis ran beside the CI run, which then fails `make formal`.
 - `make gate` passed on the netlists of the RTL before the sync detector changes of this release and has not been run on the present netlists.
 - Release 1.0 is not declared, because the layout sign-off above is not complete and `make gate` has not run on the present netlists.
