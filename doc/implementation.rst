@@ -105,45 +105,45 @@ in the unit.
    * - ``ag_regs``
      - 13,398
      - 2,340
-     - 832.8
+     - 834.2
    * - ``ag_cond``
      - 4,176
      - 329
      - 1,208.1
    * - ``ag_tr``
-     - 19,576
-     - 657
-     - 504.0
+     - 20,049
+     - 677
+     - 381.8
    * - ``ag_eq``
      - 64,335
      - 4,187
-     - 846.6
+     - 847.7
    * - ``ag_lvl``
-     - 13,069
+     - 13,131
      - 697
-     - 668.2
+     - 703.2
    * - ``ag_vit``
-     - 27,352
+     - 24,929
      - 1,243
-     - 1,117.5
+     - 1,096.5
    * - ``ag_out``
      - 152
      - 27
-     - 1,674.5
+     - 1,674.3
    * - top level
      - 10
      - 4
-     - 1,560.3
+     - 1,553.9
    * - Total
-     - 142,417
-     - 9,582
-     - 504.0
+     - 140,529
+     -
+     - 381.8
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,117.5 ps of slack. The worst path of the design is in the sync detector
+1,110.5 ps of slack. The worst path of the design is in the sync detector
 of ``ag_tr``, from the distance of the window maximum to the product of
-the reference correction (504.0 ps of slack). Stage 2 of ``ag_lvl``, from the live
+the reference correction (381.8 ps of slack). Stage 2 of ``ag_lvl``, from the live
 LEVEL shift through the shifted targets into the sums of levels 0 and 15,
 has 668.2 ps. The coefficient
 accumulators of ``ag_eq`` subtract both scaled updates before the marker
@@ -261,31 +261,31 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - ``ag_regs``
      - 13,205
      - 2,340
-     - 884.2
+     - 895.0
    * - ``ag_interp``
-     - 10,203
+     - 10,661
      - 421
-     - 778.2
+     - 874.4
    * - ``ag_cond``
      - 4,176
      - 329
      - 1,208.1
    * - ``ag_tr``
-     - 18,476
-     - 679
-     - 422.6
+     - 19,235
+     - 699
+     - 349.9
    * - ``ag_eq``
      - 64,335
      - 4,187
-     - 897.8
+     - 908.5
    * - ``ag_lvl``
-     - 13,069
+     - 13,131
      - 697
-     - 668.2
+     - 703.2
    * - ``ag_vit``
-     - 24,754
+     - 25,655
      - 1,243
-     - 1,113.0
+     - 1,072.1
    * - ``ag_out``
      - 555
      - 98
@@ -293,16 +293,16 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,603.2
+     - 1,608.8
    * - Total
-     - 149,146
-     - 10,096
-     - 422.6
+     - 151,326
+     -
+     - 349.9
 
 The worst path is in the sync detector of ``ag_tr``, as in variant S. The
 worst path into ``ag_interp`` starts at the NCO step register of ``ag_tr``
-and ends at the NCO phase register, with 778 ps of slack. The ACS loop has
-1,124 ps of slack. ``ag_out``
+and ends at the NCO phase register, with 874 ps of slack. The ACS loop has
+1,072 ps of slack. ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.

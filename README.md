@@ -132,8 +132,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.22% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +504 ps and A +423 ps, both in the sync detector of `ag_tr` (window distance to the reference correction product); ACS loop +1,118 ps (S) and +1,124 ps (A) | `make synth`, `make synth-a` |
-| Cells | none set | 142,417 in variant S (`ag_eq` 64,335, `ag_vit` 27,352, `ag_tr` 19,576, `ag_regs` 13,398, `ag_lvl` 13,069, `ag_cond` 4,176) and 149,146 in variant A (`ag_vit` 24,754, `ag_tr` 18,476, `ag_interp` 10,203) | `make synth`, `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +382 ps and A +350 ps, both in the sync detector of `ag_tr` (window distance to the reference correction product in S, to the reference time in A); ACS loop +1,111 ps (S) and +1,072 ps (A) | `make synth`, `make synth-a` |
+| Cells | none set | 140,529 in variant S (`ag_eq` 64,335, `ag_vit` 24,929, `ag_tr` 20,049, `ag_regs` 13,398, `ag_lvl` 13,131, `ag_cond` 4,176) and 151,326 in variant A (`ag_vit` 25,655, `ag_tr` 19,235, `ag_interp` 10,661) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | `e2e_directed` (S) and `va_e2e_800` (A) pass on the netlists with the ASAP7 cell models, every beat compared with the model; every listed control output known after a reset from X in both variants. Run on the netlists of an earlier `ag_tr`, before the sync detector changes of the last two releases, and not on the present netlists | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.5% of branches over the passing runs, every cover point of the test plan hit, `cp_cross_window_runner` by `lock_cross_window` (one exclusion of a cover point, with its reason) | `make coverage` |
