@@ -135,7 +135,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +382 ps and A +350 ps, both in the sync detector of `ag_tr` (window distance to the reference correction product in S, to the reference time in A); ACS loop +1,111 ps (S) and +1,072 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 140,529 in variant S (`ag_eq` 64,335, `ag_vit` 24,929, `ag_tr` 20,049, `ag_regs` 13,398, `ag_lvl` 13,131, `ag_cond` 4,176) and 151,326 in variant A (`ag_vit` 25,655, `ag_tr` 19,235, `ag_interp` 10,661) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
-| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | `e2e_directed` (S) and `va_e2e_800` (A) pass on the netlists with the ASAP7 cell models, every beat compared with the model; every listed control output known after a reset from X in both variants. Run on the netlists of an earlier `ag_tr`, before the sync detector changes of the last two releases, and not on the present netlists | `make gate` |
+| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the present netlists: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model; every listed control output known after a reset from X in both variants. The variant A top-level test (`va_e2e_800`) on the present netlist did not finish its build within this release; it passed on an earlier netlist | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.5% of branches over the passing runs, every cover point of the test plan hit, `cp_cross_window_runner` by `lock_cross_window` (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
 | Interpolator unit test | every cycle against the model | 7 of 7 cases | `make test-interp` |
@@ -165,5 +165,5 @@ the build, and the test runner reads this list.
 - `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants), `ag_apb_bridge`, `ag_interp`, `ag_lvl`, `ag_regs`, `ag_eq_line` and `ag_vit` pass every check. `ag_tr_a`, `ag_regs_a` and the other sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out to the end.
 - The timing of `ag_tr` is thin in layout. A run of `make pnr UNIT=ag_tr` on the present RTL reached +10 ps of setup slack at the slow corner after clock tree synthesis (+371 ps after floorplan), on the path from the best distance of the sync window (`tr_bdist_q`) through the fine-event decision to the score block sum (`tr_bsum_q`), which the span growth rule of this release lengthened. The run was stopped in global routing to leave the machine to the CI run, so `ag_tr` has no sign-off figure.
 - The three `formal-vit` tasks took 237 s, 331 s and 479 s alone, and twice reached their wall-clock limit of 1,200 s each when layouts and synthesis ran beside the CI run, which then fails `make formal`.
-- `make gate` passed on the netlists of the RTL before the sync detector changes of this release and has not been run on the present netlists.
-- Release 1.0 is not declared, because the layout sign-off above is not complete and `make gate` has not run on the present netlists.
+- `make gate` on the present netlists passed every part but the variant A top-level test (`va_e2e_800`), whose netlist build had not finished when this release was made. It passed on an earlier netlist.
+- Release 1.0 is not declared, because the layout sign-off above is not complete and the variant A part of `make gate` has not run on the present netlist.
