@@ -6,6 +6,7 @@ rtl/ag_regs_bank.v
 rtl/ag_regs_status.v
 rtl/ag_regs_qual.v
 rtl/ag_regs_snap.v
+rtl/ag_regs_access.v
 rtl/ag_regs.v
 rtl/ag_cond_capture.v
 rtl/ag_cond_dc.v

@@ -65,14 +65,11 @@ module ag_regs (
   localparam integer DEFECT_LEVEL_W = 16;
   localparam integer NCO_W = 16;
   localparam integer INDEX_W = 4;  // register index inside a 64-byte block
-  localparam integer BLOCK_LSB = INDEX_W + 2;
-  localparam integer SYNC_N = 2;  // synchronizer depth
   localparam integer STICKY_W = 2;
   localparam integer HW_VARIANT = 0;  // HWCFG fields
   localparam integer HW_LANES = 8;
   localparam integer HW_TAPS = 12;
   localparam integer HW_LEVELS = 20;
-  localparam integer STAGE_N = 2;  // edges from the answer edge to the access
   localparam integer LOCK_W = 3;  // STATUS bits [2:0], copied by the snapshot
 
   input wire clk;
@@ -129,122 +126,63 @@ module ag_regs (
   output wire [AG_NGRP-1:0] regs_commit_mask;
   output wire irq;
 
-  // HANDSHAKE
-  wire                      regs_req_s;
-  reg  [        SYNC_N-1:0] regs_settle;  // edges since reset release
-  wire                      regs_settled;
-  wire                      regs_respond;
-  reg  [       STAGE_N-1:0] regs_go_q;  // access copy, then decode
-  reg                       regs_stale_q;  // request predates the reset
-  reg  [        ADDR_W-1:0] regs_addr_q;
-  reg                       regs_write_q;
-  reg  [        DATA_W-1:0] regs_wdata_q;
-  reg  [        STRB_W-1:0] regs_strb_q;
-  reg                       regs_ready_q;
-  reg                       regs_ack_q;
-  reg  [        DATA_W-1:0] regs_rdata_q;
-  reg                       regs_err_q;
+  // ACCESS
   wire                      regs_access;
-
-  // DECODE
-  wire                      regs_aligned;
-  wire [       INDEX_W-1:0] regs_index;
-  wire [ADDR_W-1:BLOCK_LSB] regs_block;
-  wire                      decode_id;
-  reg                       hit_id;
-  wire                      decode_version;
-  reg                       hit_version;
-  wire                      decode_hwcfg;
-  reg                       hit_hwcfg;
-  wire                      decode_ctrl;
-  reg                       hit_ctrl;
-  wire                      decode_commit;
-  reg                       hit_commit;
-  wire                      decode_commit_status;
-  reg                       hit_commit_status;
-  wire                      decode_commit_word;
-  reg                       hit_commit_word;
-  wire                      decode_word_count;
-  reg                       hit_word_count;
-  wire                      decode_lock_words;
-  reg                       hit_lock_words;
-  wire                      decode_status;
-  reg                       hit_status;
-  wire                      decode_sticky;
-  reg                       hit_sticky;
-  wire                      decode_int_status;
-  reg                       hit_int_status;
-  wire                      decode_int_enable;
-  reg                       hit_int_enable;
-  wire                      decode_cnt_drop;
-  reg                       hit_cnt_drop;
-  wire                      decode_cnt_defect;
-  reg                       hit_cnt_defect;
-  wire                      decode_cnt_repair;
-  reg                       hit_cnt_repair;
-  wire                      decode_cnt_clear;
-  reg                       hit_cnt_clear;
-  wire                      decode_cnt_sync_miss;
-  reg                       hit_cnt_sync_miss;
-  wire                      decode_cnt_lock_loss;
-  reg                       hit_cnt_lock_loss;
-  wire                      decode_qual_sum;
-  reg                       hit_qual_sum;
-  wire                      decode_qual_count;
-  reg                       hit_qual_count;
-  wire                      decode_snap_ctrl;
-  reg                       hit_snap_ctrl;
-  wire                      decode_snap_status;
-  reg                       hit_snap_status;
-  wire                      decode_target;
-  reg                       hit_target;
-  wire                      decode_dco_init;
-  reg                       hit_dco_init;
-  wire                      decode_dco_min;
-  reg                       hit_dco_min;
-  wire                      decode_dco_max;
-  reg                       hit_dco_max;
-  wire                      decode_defect_level;
-  reg                       hit_defect_level;
-  wire                      decode_defect_time;
-  reg                       hit_defect_time;
-  wire                      decode_lock_cfg;
-  reg                       hit_lock_cfg;
-  wire                      decode_lock_time;
-  reg                       hit_lock_time;
-  wire                      decode_nco_init;
-  reg                       hit_nco_init;
-  wire                      decode_nco_max;
-  reg                       hit_nco_max;
-  wire                      decode_prefilter;
-  reg                       hit_prefilter;
-  wire                      decode_qual_window;
-  reg                       hit_qual_window;
-  wire                      decode_coef;
-  reg                       hit_coef;
-  wire                      decode_level;
-  reg                       hit_level;
-  wire                      decode_loop_gain;
-  reg                       hit_loop_gain;
-  wire                      decode_adapt;
-  reg                       hit_adapt;
-  wire                      decode_snap_coef;
-  reg                       hit_snap_coef;
-  wire                      decode_snap_level;
-  reg                       hit_snap_level;
-  wire                      decode_snap_misc;
-  reg                       hit_snap_misc;
-  wire                      class_status;
-  wire                      class_counter;
-  wire                      class_static;
-  wire                      class_shadow;
-  wire                      class_command;
-  wire                      regs_mapped;
   wire                      regs_error;
+  wire                      regs_write_q;
+  wire [        DATA_W-1:0] regs_wdata_q;
+  wire [        STRB_W-1:0] regs_strb_q;
+  wire [       INDEX_W-1:0] regs_index;
   wire                      regs_wr;
   wire [        DATA_W-1:0] regs_wmask;
   wire [        DATA_W-1:0] regs_wbits;
+  wire                      class_static;
+  wire                      class_shadow;
   reg  [        DATA_W-1:0] regs_read;
+
+  // DECODE
+  wire                      hit_id;
+  wire                      hit_version;
+  wire                      hit_hwcfg;
+  wire                      hit_ctrl;
+  wire                      hit_commit;
+  wire                      hit_commit_status;
+  wire                      hit_commit_word;
+  wire                      hit_word_count;
+  wire                      hit_lock_words;
+  wire                      hit_status;
+  wire                      hit_sticky;
+  wire                      hit_int_status;
+  wire                      hit_int_enable;
+  wire                      hit_cnt_drop;
+  wire                      hit_cnt_defect;
+  wire                      hit_cnt_repair;
+  wire                      hit_cnt_clear;
+  wire                      hit_cnt_sync_miss;
+  wire                      hit_cnt_lock_loss;
+  wire                      hit_qual_sum;
+  wire                      hit_qual_count;
+  wire                      hit_snap_ctrl;
+  wire                      hit_snap_status;
+  wire                      hit_target;
+  wire                      hit_dco_init;
+  wire                      hit_dco_min;
+  wire                      hit_dco_max;
+  wire                      hit_defect_level;
+  wire                      hit_defect_time;
+  wire                      hit_lock_cfg;
+  wire                      hit_lock_time;
+  wire                      hit_nco_init;
+  wire                      hit_nco_max;
+  wire                      hit_prefilter;
+  wire                      hit_qual_window;
+  wire                      hit_coef;
+  wire                      hit_level;
+  wire                      hit_loop_gain;
+  wire                      hit_adapt;
+  wire                      hit_snap_coef;
+  wire                      hit_snap_level;
+  wire                      hit_snap_misc;
 
   // CONTROL AND COMMIT
   reg                       regs_enable_q;
@@ -308,179 +246,74 @@ module ag_regs (
   wire [   AG_SS_SEQ_W-1:0] snap_seq;
   wire                      snap_done;
 
-  // REQUEST SYNCHRONIZER
-  ag_sync #(
-      .RESET_VALUE(1)
-  ) u_req_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (apb_req),
-      .q    (regs_req_s)
+  // ACCESS AND DECODE
+  ag_regs_access u_access (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apb_req          (apb_req),
+      .apb_addr         (apb_addr),
+      .apb_write        (apb_write),
+      .apb_wdata        (apb_wdata),
+      .apb_strb         (apb_strb),
+      .regs_enable      (regs_enable_q),
+      .regs_pending     (regs_pending_q),
+      .snap_busy        (snap_busy),
+      .regs_read        (regs_read),
+      .regs_ack         (regs_ack),
+      .regs_rdata       (regs_rdata),
+      .regs_err         (regs_err),
+      .regs_core_ready  (regs_core_ready),
+      .regs_access      (regs_access),
+      .regs_error       (regs_error),
+      .regs_write_q     (regs_write_q),
+      .regs_wdata_q     (regs_wdata_q),
+      .regs_strb_q      (regs_strb_q),
+      .regs_index       (regs_index),
+      .class_static     (class_static),
+      .class_shadow     (class_shadow),
+      .hit_id           (hit_id),
+      .hit_version      (hit_version),
+      .hit_hwcfg        (hit_hwcfg),
+      .hit_ctrl         (hit_ctrl),
+      .hit_commit       (hit_commit),
+      .hit_commit_status(hit_commit_status),
+      .hit_commit_word  (hit_commit_word),
+      .hit_word_count   (hit_word_count),
+      .hit_lock_words   (hit_lock_words),
+      .hit_status       (hit_status),
+      .hit_sticky       (hit_sticky),
+      .hit_int_status   (hit_int_status),
+      .hit_int_enable   (hit_int_enable),
+      .hit_cnt_drop     (hit_cnt_drop),
+      .hit_cnt_defect   (hit_cnt_defect),
+      .hit_cnt_repair   (hit_cnt_repair),
+      .hit_cnt_clear    (hit_cnt_clear),
+      .hit_cnt_sync_miss(hit_cnt_sync_miss),
+      .hit_cnt_lock_loss(hit_cnt_lock_loss),
+      .hit_qual_sum     (hit_qual_sum),
+      .hit_qual_count   (hit_qual_count),
+      .hit_snap_ctrl    (hit_snap_ctrl),
+      .hit_snap_status  (hit_snap_status),
+      .hit_target       (hit_target),
+      .hit_dco_init     (hit_dco_init),
+      .hit_dco_min      (hit_dco_min),
+      .hit_dco_max      (hit_dco_max),
+      .hit_defect_level (hit_defect_level),
+      .hit_defect_time  (hit_defect_time),
+      .hit_lock_cfg     (hit_lock_cfg),
+      .hit_lock_time    (hit_lock_time),
+      .hit_nco_init     (hit_nco_init),
+      .hit_nco_max      (hit_nco_max),
+      .hit_prefilter    (hit_prefilter),
+      .hit_qual_window  (hit_qual_window),
+      .hit_coef         (hit_coef),
+      .hit_level        (hit_level),
+      .hit_loop_gain    (hit_loop_gain),
+      .hit_adapt        (hit_adapt),
+      .hit_snap_coef    (hit_snap_coef),
+      .hit_snap_level   (hit_snap_level),
+      .hit_snap_misc    (hit_snap_misc)
   );
-
-  // The synchronized request is current SYNC_N edges after reset. A request
-  // that is high by then was raised before or during the reset, so it is
-  // answered with an error and never performed. The core is ready once it
-  // has seen the request low, and from then on it performs every rising
-  // request exactly once.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_settle  <= {SYNC_N{1'b0}};
-      regs_ready_q <= 1'b0;
-      regs_go_q    <= {STAGE_N{1'b0}};
-      regs_stale_q <= 1'b0;
-      regs_ack_q   <= 1'b0;
-    end else begin
-      regs_settle  <= {regs_settle[SYNC_N-2:0], 1'b1};
-      regs_ready_q <= regs_ready_q | (regs_settled & ~regs_req_s);
-      regs_go_q    <= {regs_go_q[STAGE_N-2:0], regs_respond};
-      regs_stale_q <= regs_respond ? ~regs_ready_q : regs_stale_q;
-      regs_ack_q   <= regs_go_q[STAGE_N-1] | (regs_ack_q & regs_req_s);
-    end
-  end
-
-  assign regs_settled = regs_settle[SYNC_N-1];
-  assign regs_respond = regs_settled & regs_req_s & ~|regs_go_q & ~regs_ack_q;
-  assign regs_access  = regs_go_q[STAGE_N-1] & ~regs_stale_q;
-
-  // Access copy. The bridge holds its fields stable while the request is
-  // high, so the copy taken at the answer edge is clean and the decode below
-  // starts from flops of this domain.
-  always @(posedge clk) begin
-    if (regs_respond) begin
-      regs_addr_q  <= apb_addr;
-      regs_write_q <= apb_write;
-      regs_wdata_q <= apb_wdata;
-      regs_strb_q  <= apb_strb;
-    end
-  end
-
-  // Response data is held without reset. A core reset clears the acknowledge
-  // but leaves these stable, so the bridge never samples them mid-change.
-  always @(posedge clk) begin
-    if (regs_go_q[STAGE_N-1]) begin
-      regs_rdata_q <= regs_access & ~regs_error ? regs_read : {DATA_W{1'b0}};
-      regs_err_q   <= regs_stale_q | regs_error;
-    end
-  end
-
-  // ADDRESS DECODE
-  assign regs_aligned = (regs_addr_q[1:0] == 2'b00);
-  assign regs_index = regs_addr_q[BLOCK_LSB-1:2];
-  assign regs_block = regs_addr_q[ADDR_W-1:BLOCK_LSB];
-
-  assign decode_id = (regs_addr_q == AG_REG_ID);
-  assign decode_version = (regs_addr_q == AG_REG_VERSION);
-  assign decode_hwcfg = (regs_addr_q == AG_REG_HWCFG);
-  assign decode_ctrl = (regs_addr_q == AG_REG_CTRL);
-  assign decode_commit = (regs_addr_q == AG_REG_COMMIT);
-  assign decode_commit_status = (regs_addr_q == AG_REG_COMMIT_STATUS);
-  assign decode_commit_word = (regs_addr_q == AG_REG_COMMIT_WORD);
-  assign decode_word_count = (regs_addr_q == AG_REG_WORD_COUNT);
-  assign decode_lock_words = (regs_addr_q == AG_REG_LOCK_WORDS);
-  assign decode_status = (regs_addr_q == AG_REG_STATUS);
-  assign decode_sticky = (regs_addr_q == AG_REG_STICKY);
-  assign decode_int_status = (regs_addr_q == AG_REG_INT_STATUS);
-  assign decode_int_enable = (regs_addr_q == AG_REG_INT_ENABLE);
-  assign decode_cnt_drop = (regs_addr_q == AG_REG_CNT_DROP);
-  assign decode_cnt_defect = (regs_addr_q == AG_REG_CNT_DEFECT);
-  assign decode_cnt_repair = (regs_addr_q == AG_REG_CNT_REPAIR);
-  assign decode_cnt_clear = (regs_addr_q == AG_REG_CNT_CLEAR);
-  assign decode_cnt_sync_miss = (regs_addr_q == AG_REG_CNT_SYNC_MISS);
-  assign decode_cnt_lock_loss = (regs_addr_q == AG_REG_CNT_LOCK_LOSS);
-  assign decode_qual_sum = (regs_addr_q == AG_REG_QUAL_SUM);
-  assign decode_qual_count = (regs_addr_q == AG_REG_QUAL_COUNT);
-  assign decode_snap_ctrl = (regs_addr_q == AG_REG_SNAP_CTRL);
-  assign decode_snap_status = (regs_addr_q == AG_REG_SNAP_STATUS);
-  assign decode_target = (regs_addr_q == AG_REG_TARGET);
-  assign decode_dco_init = (regs_addr_q == AG_REG_DCO_INIT);
-  assign decode_dco_min = (regs_addr_q == AG_REG_DCO_MIN);
-  assign decode_dco_max = (regs_addr_q == AG_REG_DCO_MAX);
-  assign decode_defect_level = (regs_addr_q == AG_REG_DEFECT_LEVEL);
-  assign decode_defect_time = (regs_addr_q == AG_REG_DEFECT_TIME);
-  assign decode_lock_cfg = (regs_addr_q == AG_REG_LOCK_CFG);
-  assign decode_lock_time = (regs_addr_q == AG_REG_LOCK_TIME);
-  assign decode_nco_init = (regs_addr_q == AG_REG_NCO_INIT);
-  assign decode_nco_max = (regs_addr_q == AG_REG_NCO_MAX);
-  assign decode_prefilter = (regs_addr_q == AG_REG_PREFILTER);
-  assign decode_qual_window = (regs_addr_q == AG_REG_QUAL_WINDOW);
-  assign decode_coef = regs_aligned & (regs_block == AG_REG_COEF0[ADDR_W-1:BLOCK_LSB]) &
-      (regs_index < AG_NTAP[INDEX_W-1:0]);
-  assign decode_level = regs_aligned & (regs_block == AG_REG_LEVEL0[ADDR_W-1:BLOCK_LSB]);
-  assign decode_loop_gain = (regs_addr_q == AG_REG_LOOP_GAIN);
-  assign decode_adapt = (regs_addr_q == AG_REG_ADAPT);
-  assign decode_snap_coef = regs_aligned &
-      (regs_block == AG_REG_SNAP_COEF0[ADDR_W-1:BLOCK_LSB]) & (regs_index < AG_NTAP[INDEX_W-1:0]);
-  assign decode_snap_level = regs_aligned & (regs_block == AG_REG_SNAP_LEVEL0[ADDR_W-1:BLOCK_LSB]);
-  assign decode_snap_misc = regs_aligned & (regs_block == AG_REG_SNAP_WORD[ADDR_W-1:BLOCK_LSB]) &
-      (regs_index <= AG_REG_SNAP_QUAL_SUM[BLOCK_LSB-1:2]);
-
-  // Registered decode, loaded while the access copy is stable
-  always @(posedge clk) begin
-    if (regs_go_q[0]) begin
-      hit_id <= decode_id;
-      hit_version <= decode_version;
-      hit_hwcfg <= decode_hwcfg;
-      hit_ctrl <= decode_ctrl;
-      hit_commit <= decode_commit;
-      hit_commit_status <= decode_commit_status;
-      hit_commit_word <= decode_commit_word;
-      hit_word_count <= decode_word_count;
-      hit_lock_words <= decode_lock_words;
-      hit_status <= decode_status;
-      hit_sticky <= decode_sticky;
-      hit_int_status <= decode_int_status;
-      hit_int_enable <= decode_int_enable;
-      hit_cnt_drop <= decode_cnt_drop;
-      hit_cnt_defect <= decode_cnt_defect;
-      hit_cnt_repair <= decode_cnt_repair;
-      hit_cnt_clear <= decode_cnt_clear;
-      hit_cnt_sync_miss <= decode_cnt_sync_miss;
-      hit_cnt_lock_loss <= decode_cnt_lock_loss;
-      hit_qual_sum <= decode_qual_sum;
-      hit_qual_count <= decode_qual_count;
-      hit_snap_ctrl <= decode_snap_ctrl;
-      hit_snap_status <= decode_snap_status;
-      hit_target <= decode_target;
-      hit_dco_init <= decode_dco_init;
-      hit_dco_min <= decode_dco_min;
-      hit_dco_max <= decode_dco_max;
-      hit_defect_level <= decode_defect_level;
-      hit_defect_time <= decode_defect_time;
-      hit_lock_cfg <= decode_lock_cfg;
-      hit_lock_time <= decode_lock_time;
-      hit_nco_init <= decode_nco_init;
-      hit_nco_max <= decode_nco_max;
-      hit_prefilter <= decode_prefilter;
-      hit_qual_window <= decode_qual_window;
-      hit_coef <= decode_coef;
-      hit_level <= decode_level;
-      hit_loop_gain <= decode_loop_gain;
-      hit_adapt <= decode_adapt;
-      hit_snap_coef <= decode_snap_coef;
-      hit_snap_level <= decode_snap_level;
-      hit_snap_misc <= decode_snap_misc;
-    end
-  end
-
-  // ACCESS CLASSES
-  assign class_status = hit_id | hit_version | hit_hwcfg | hit_commit_status | hit_commit_word |
-      hit_word_count | hit_lock_words | hit_status | hit_qual_sum | hit_qual_count |
-      hit_snap_status | hit_snap_coef | hit_snap_level | hit_snap_misc;
-  assign class_counter = hit_cnt_drop | hit_cnt_defect | hit_cnt_repair | hit_cnt_sync_miss |
-      hit_cnt_lock_loss;
-  assign class_static = hit_target | hit_dco_init | hit_dco_min | hit_dco_max | hit_defect_level |
-      hit_defect_time | hit_lock_cfg | hit_lock_time | hit_nco_init | hit_nco_max | hit_prefilter |
-      hit_qual_window;
-  assign class_shadow = hit_coef | hit_level | hit_loop_gain | hit_adapt;
-  assign class_command = hit_ctrl | hit_commit | hit_sticky | hit_int_status | hit_int_enable |
-      hit_cnt_clear | hit_snap_ctrl;
-  assign regs_mapped = class_status | class_counter | class_static | class_shadow | class_command;
-
-  assign regs_error = ~regs_mapped | (regs_write_q & class_status) |
-      (regs_write_q & class_static & regs_enable_q) |
-      (regs_write_q & (class_shadow | hit_commit) & regs_pending_q) |
-      (regs_write_q & hit_snap_ctrl & snap_busy);
 
   // WRITE DATA
   assign regs_wr = regs_access & regs_write_q & ~regs_error;
@@ -801,10 +634,6 @@ module ag_regs (
   end
 
   // OUTPUTS
-  assign regs_ack = regs_ack_q;
-  assign regs_rdata = regs_rdata_q;
-  assign regs_err = regs_err_q;
-  assign regs_core_ready = regs_ready_q;
   assign regs_enable = regs_enable_q;
   assign regs_marker_req = regs_marker_req_q;
   assign regs_commit_mask = regs_mask_q;

@@ -15,7 +15,7 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-read_slang -I . ag_sync.v ag_regs_bank.v ag_regs_status.v ag_regs_qual.v ag_regs_snap.v ag_regs.v ag_regs_formal.sv --top ag_regs_formal
+read_slang -I . ag_sync.v ag_regs_bank.v ag_regs_status.v ag_regs_qual.v ag_regs_snap.v ag_regs_access.v ag_regs.v ag_regs_formal.sv --top ag_regs_formal
 prep -top ag_regs_formal
 
 [files]
@@ -25,6 +25,7 @@ ag_regs_bank.v ../../rtl/ag_regs_bank.v
 ag_regs_status.v ../../rtl/ag_regs_status.v
 ag_regs_qual.v ../../rtl/ag_regs_qual.v
 ag_regs_snap.v ../../rtl/ag_regs_snap.v
+ag_regs_access.v ../../rtl/ag_regs_access.v
 ag_defs.vh ../../rtl/include/ag_defs.vh
 ag_regmap.vh ../../rtl/include/ag_regmap.vh
 ag_regs_formal.sv
