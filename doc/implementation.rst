@@ -379,7 +379,7 @@ unit that went through the whole flow. Cells and area leave out taps and
 fillers and include the buffers, hold cells and clock tree that the flow
 added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a``,
 ``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``,
-``ag_eq_line`` and ``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
+``ag_eq_fir``, ``ag_eq_line`` and ``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
 row comes from the same flow run with the first version of the
 constraints, which times a unit with one clock exactly as the present one
 does, followed by the same check.
@@ -475,6 +475,16 @@ does, followed by the same check.
      - 1,117.3
      - 49.9
      - 7,147
+     - 0
+     - pass
+   * - ``ag_eq_fir``
+     - 27,795
+     - 3,464.0
+     - 843.0
+     - 63.8
+     - 1,417.6
+     - 55.3
+     - 27,944
      - 0
      - pass
    * - ``ag_vit``
