@@ -68,7 +68,7 @@ GATE_TEST_a := va_e2e_800
 GATE_VARIANT_s := 0
 GATE_VARIANT_a := 1
 # Coverage is left out, since the netlist is not measured and its counters
-# would sit in every cell. The C++ of the netlist (about 80 MB) is compiled
+# would sit in every cell. The C++ of a netlist (80 to 90 MB) is compiled
 # without optimization to keep the build short, and the test still runs in
 # under a minute.
 GATE_VFLAGS = $(subst -j 0,-j $(GATE_JOBS),$(filter-out $(COV_FLAGS),$(TB_VFLAGS))) -Wno-PINNOTFOUND -Wno-MODDUP \
