@@ -143,7 +143,8 @@ Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
 1,110.5 ps of slack. The worst path of the design is in the sync detector
 of ``ag_tr``, from the distance of the window maximum to the product of
-the reference correction (381.8 ps of slack). Stage 2 of ``ag_lvl``, from the live
+the reference correction (381.8 ps of slack). This synthesis run precedes
+the retiming of that detector (see Layout). Stage 2 of ``ag_lvl``, from the live
 LEVEL shift through the shifted targets into the sums of levels 0 and 15,
 has 668.2 ps. The coefficient
 accumulators of ``ag_eq`` subtract both scaled updates before the marker
@@ -299,7 +300,8 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      -
      - 349.9
 
-The worst path is in the sync detector of ``ag_tr``, as in variant S. The
+The worst path is in the sync detector of ``ag_tr``, as in variant S,
+before its retiming. The
 worst path into ``ag_interp`` starts at the NCO step register of ``ag_tr``
 and ends at the NCO phase register, with 874 ps of slack. The ACS loop has
 1,072 ps of slack. ``ag_out``
@@ -493,13 +495,89 @@ does, followed by the same check.
 specification asks for therefore stands for nine units. The RTL of every
 laid-out unit is unchanged since its run.
 
-A run of ``ag_tr`` on the present RTL was stopped in global routing. Its
-worst setup slack at the slow corner was +371 ps after floorplan, +25 ps
-after placement and +10 ps after clock tree synthesis, on the path from
-the best distance of the sync window (``tr_bdist_q``) through the
-fine-event decision to the sum of the score block (``tr_bsum_q``). The
-span growth rule put a subtract, a multiply by 85 and a clamp on that
-path, so we expect to retime it before the next run.
+A run of ``ag_tr`` on the RTL before the retiming below was stopped in
+global routing. Its worst setup slack at the slow corner was +371 ps after
+floorplan, +25 ps after placement and +10 ps after clock tree synthesis,
+on the path from the best distance of the sync window (``tr_bdist_q``)
+through the fine-event decision to the sum of the score block
+(``tr_bsum_q``).
+
+Retiming of the sync detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sync detector is split in two modules. ``ag_tr_window`` holds the
+search and tracking windows, the ranking of the pairs and the candidates
+of the last search window. ``ag_tr_sync`` holds the lock state, the fine
+events and the reference correction. Every change below leaves the
+behaviour of the model unchanged, word for word.
+
+- The aged distances of the window maximum and the runner-up, and the
+  four spans of the cross-window rule, are registers of their own.
+- A tracking window closes only on a word after one that moved t on by
+  one word without a correction. The span of the close, its growth per
+  frame (subtract, multiply by 85, clip) and both dead-zone tests are
+  therefore registered on that word, for the pair it takes and for the
+  maximum it keeps, and the close reads the registers.
+- ``ag_tr_score`` registers the restart of the score block and reads its
+  state as cleared on the next valid word.
+- The lag of the reference correction is formed on every valid word from
+  the registered distances, and the product is taken while the correction
+  waits, from the error and lag of the event word.
+- The corrected reference time is formed beside the lock decision, since
+  a correction always falls in an open window.
+- The LOCK_CFG and LOCK_TIME fields are copied into ``ag_tr``, because
+  they are static while the block is enabled.
+
+The checker ``ag_tr_chk`` asserts the two rules that the retiming relies
+on (the word before a close, the correction in an open window) and
+compares the registered span and aged distances with their definitions.
+
+We measured the floorplan stage of both variants with the stock flow,
+before and after the retiming, in a build folder outside the repository:
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+       WORK_HOME=<folder> UNIT=ag_tr NUM_CORES=1 floorplan
+
+The slack is the worst setup slack at the slow corner in
+``reports/asap7/<unit>/base/2_floorplan_final.rpt``, and the cells are
+those of ``synth_stat.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Cells
+     - Worst slack (ps)
+     - Worst path
+   * - ``ag_tr``
+     - before
+     - 19,756
+     - 371.31
+     - ``tr_bdist_q`` to ``tr_adj_lag_q``
+   * - ``ag_tr``
+     - after
+     - 20,828
+     - 632.10
+     - ``tr_baged_q`` to ``tr_growth_q``
+   * - ``ag_tr_a``
+     - before
+     - 19,174
+     - 313.33
+     - ``regs_lock_cfg`` (PHASE_TOL) to ``tr_time_q``
+   * - ``ag_tr_a``
+     - after
+     - 20,480
+     - 614.00
+     - ``tr_pair_dist_s3`` to the cross-window span ``tr_span_rb_q``
+
+The loop filter ``ag_tr_loop`` now has paths close to these: the
+second-order event step (``tr_q0_q`` to ``tr_q1_q``, a square) has
+663.36 ps of slack in variant S, and the integrator with its clamp
+(``tr_intg_q`` back to itself) has 656.35 ps in variant A. Placement, clock
+tree synthesis and routing have not been run on the retimed RTL.
 
 Gate-level simulation
 ---------------------

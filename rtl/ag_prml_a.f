@@ -21,6 +21,7 @@ rtl/ag_tr_prefilter.v
 rtl/ag_tr_phase.v
 rtl/ag_tr_runs.v
 rtl/ag_tr_score.v
+rtl/ag_tr_window.v
 rtl/ag_tr_sync.v
 rtl/ag_tr_loop.v
 rtl/ag_tr.v

@@ -43,6 +43,9 @@ module ag_tr (
   localparam integer RANK_W = AG_TR_RANK_W;
   localparam integer PDIST_W = AG_TR_PAIR_DIST_W;
   localparam integer SPAN_W = 12;
+  localparam integer TIME_W = 16;
+  localparam integer DIST_W = 15;
+  localparam integer RATE_W = TIME_W + 10;
   localparam [RUN_W-1:0] RUN_LIMIT = 8'd88;  // 11T, longer runs never qualify
 
   // LOCK_CFG AND LOCK_TIME FIELDS
@@ -92,10 +95,24 @@ module ag_tr (
   output wire tr_sync_miss;
 
   // SETTINGS
+  // The lock fields are static while the block is enabled, so a local copy
+  // takes the register file wiring off the sync decision paths.
+  reg  [     31:0] tr_lock_cfg_q;
+  reg  [     31:0] tr_lock_time_q;
   wire [RUN_W-1:0] tr_cfg_run_hi;
 
-  assign tr_cfg_run_hi = (regs_lock_cfg[CFG_RUN_HI+:RUN_W] > RUN_LIMIT) ? RUN_LIMIT
-      : regs_lock_cfg[CFG_RUN_HI+:RUN_W];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_lock_cfg_q  <= 32'd0;
+      tr_lock_time_q <= 32'd0;
+    end else begin
+      tr_lock_cfg_q  <= regs_lock_cfg;
+      tr_lock_time_q <= regs_lock_time;
+    end
+  end
+
+  assign tr_cfg_run_hi = (tr_lock_cfg_q[CFG_RUN_HI+:RUN_W] > RUN_LIMIT) ? RUN_LIMIT
+      : tr_lock_cfg_q[CFG_RUN_HI+:RUN_W];
 
   // PREFILTER
   wire               tr_valid_s1;
@@ -165,9 +182,9 @@ module ag_tr (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_enable         (regs_enable),
-      .tr_run_lo           (regs_lock_cfg[CFG_RUN_LO+:RUN_W]),
+      .tr_run_lo           (tr_lock_cfg_q[CFG_RUN_LO+:RUN_W]),
       .tr_run_hi           (tr_cfg_run_hi),
-      .tr_run_tol          (regs_lock_cfg[CFG_RUN_TOL+:TOL_W]),
+      .tr_run_tol          (tr_lock_cfg_q[CFG_RUN_TOL+:TOL_W]),
       .tr_valid_s2         (tr_valid_s2),
       .tr_cross_s2         (tr_cross_s2),
       .tr_frac_s2          (tr_frac_s2),
@@ -191,10 +208,10 @@ module ag_tr (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_enable         (regs_enable),
-      .tr_cfg_score_log2   (regs_lock_time[TIME_SCORE_LOG2+:TOL_W]),
-      .tr_cfg_score_min    (regs_lock_time[TIME_SCORE_MIN+:SCORE_MIN_W]),
-      .tr_cfg_lock_count   (regs_lock_time[TIME_LOCK_COUNT+:TOL_W]),
-      .tr_cfg_unlock_blocks(regs_lock_time[TIME_UNLOCK_BLOCKS+:TOL_W]),
+      .tr_cfg_score_log2   (tr_lock_time_q[TIME_SCORE_LOG2+:TOL_W]),
+      .tr_cfg_score_min    (tr_lock_time_q[TIME_SCORE_MIN+:SCORE_MIN_W]),
+      .tr_cfg_lock_count   (tr_lock_time_q[TIME_LOCK_COUNT+:TOL_W]),
+      .tr_cfg_unlock_blocks(tr_lock_time_q[TIME_UNLOCK_BLOCKS+:TOL_W]),
       .tr_valid_s3         (tr_valid_s3),
       .tr_score_s3         (tr_score_s3),
       .tr_defect_s3        (tr_defect_s3),
@@ -203,23 +220,33 @@ module ag_tr (
       .tr_block_fail       (tr_block_fail)
   );
 
-  // SYNC SPACING AND LOCK
-  wire              tr_phase_acquired;
-  wire              tr_phase_settled;
-  wire              tr_event_s4;
-  wire [SPAN_W-1:0] tr_event_err_s4;
-  wire              tr_freq_lost_s4;
+  // SYNC WINDOWS
+  wire                      tr_refok;
+  wire signed [ TIME_W-1:0] tr_time;
+  wire                      tr_second;
+  wire                      tr_track_close;
+  wire                      tr_search_close;
+  wire                      tr_search_take;
+  wire                      tr_winner;
+  wire                      tr_track_winner;
+  wire                      tr_cross;
+  wire                      tr_cross_best;
+  wire signed [ TIME_W-1:0] tr_cross_err;
+  wire        [ DIST_W-1:0] tr_cross_dist;
+  wire        [ DIST_W-1:0] tr_later_dist;
+  wire        [TOTAL_W-1:0] tr_best;
+  wire        [ DIST_W-1:0] tr_dist_aged;
+  wire        [ DIST_W-1:0] tr_rdist_aged;
+  wire                      tr_take_pair;
+  wire signed [ TIME_W-1:0] tr_pair_span;
+  wire        [ RATE_W-1:0] tr_rpos;
 
-  ag_tr_sync u_sync (
+  ag_tr_window u_window (
       .clk                 (clk),
       .rst_n               (rst_n),
       .regs_enable         (regs_enable),
-      .tr_cfg_total_tol    (regs_lock_cfg[CFG_TOTAL_TOL+:TOL_W]),
-      .tr_cfg_phase_tol    (regs_lock_cfg[CFG_PHASE_TOL+:TOL_W]),
-      .tr_cfg_fine_dead    (regs_lock_cfg[CFG_FINE_DEAD+:TOL_W]),
-      .tr_cfg_unlock_count (regs_lock_time[TIME_UNLOCK_COUNT+:TOL_W]),
-      .tr_cfg_miss_count   (regs_lock_time[TIME_MISS_COUNT+:TOL_W]),
-      .tr_cfg_sync_margin  (regs_lock_time[TIME_SYNC_MARGIN+:TOL_W]),
+      .tr_cfg_total_tol    (tr_lock_cfg_q[CFG_TOTAL_TOL+:TOL_W]),
+      .tr_cfg_sync_margin  (tr_lock_time_q[TIME_SYNC_MARGIN+:TOL_W]),
       .tr_valid_s3         (tr_valid_s3),
       .tr_defect_s3        (tr_defect_s3),
       .tr_pair_s3          (tr_pair_s3),
@@ -230,17 +257,75 @@ module ag_tr (
       .tr_pair_wide_s3     (tr_pair_wide_s3),
       .tr_pair_narrow_s3   (tr_pair_narrow_s3),
       .tr_pair_neighbour_s3(tr_pair_neighbour_s3),
-      .tr_block_pass       (tr_block_pass),
-      .tr_block_fail       (tr_block_fail),
-      .tr_score_restart    (tr_score_restart),
-      .tr_event_s4         (tr_event_s4),
-      .tr_event_err_s4     (tr_event_err_s4),
-      .tr_freq_lost_s4     (tr_freq_lost_s4),
+      .tr_refok            (tr_refok),
+      .tr_time             (tr_time),
+      .tr_second           (tr_second),
       .tr_freq_lock        (tr_freq_lock),
-      .tr_phase_lock       (tr_phase_lock),
-      .tr_phase_acquired   (tr_phase_acquired),
-      .tr_phase_settled    (tr_phase_settled),
-      .tr_sync_miss        (tr_sync_miss)
+      .tr_track_close      (tr_track_close),
+      .tr_search_close     (tr_search_close),
+      .tr_search_take      (tr_search_take),
+      .tr_winner           (tr_winner),
+      .tr_track_winner     (tr_track_winner),
+      .tr_cross            (tr_cross),
+      .tr_cross_best       (tr_cross_best),
+      .tr_cross_err        (tr_cross_err),
+      .tr_cross_dist       (tr_cross_dist),
+      .tr_later_dist       (tr_later_dist),
+      .tr_best             (tr_best),
+      .tr_dist_aged        (tr_dist_aged),
+      .tr_rdist_aged       (tr_rdist_aged),
+      .tr_take_pair        (tr_take_pair),
+      .tr_pair_span        (tr_pair_span),
+      .tr_rpos             (tr_rpos)
+  );
+
+  // SYNC SPACING AND LOCK
+  wire              tr_phase_acquired;
+  wire              tr_phase_settled;
+  wire              tr_event_s4;
+  wire [SPAN_W-1:0] tr_event_err_s4;
+  wire              tr_freq_lost_s4;
+
+  ag_tr_sync u_sync (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_enable        (regs_enable),
+      .tr_cfg_total_tol   (tr_lock_cfg_q[CFG_TOTAL_TOL+:TOL_W]),
+      .tr_cfg_phase_tol   (tr_lock_cfg_q[CFG_PHASE_TOL+:TOL_W]),
+      .tr_cfg_fine_dead   (tr_lock_cfg_q[CFG_FINE_DEAD+:TOL_W]),
+      .tr_cfg_unlock_count(tr_lock_time_q[TIME_UNLOCK_COUNT+:TOL_W]),
+      .tr_cfg_miss_count  (tr_lock_time_q[TIME_MISS_COUNT+:TOL_W]),
+      .tr_valid_s3        (tr_valid_s3),
+      .tr_search_close    (tr_search_close),
+      .tr_search_take     (tr_search_take),
+      .tr_winner          (tr_winner),
+      .tr_track_winner    (tr_track_winner),
+      .tr_cross           (tr_cross),
+      .tr_cross_best      (tr_cross_best),
+      .tr_cross_err       (tr_cross_err),
+      .tr_cross_dist      (tr_cross_dist),
+      .tr_later_dist      (tr_later_dist),
+      .tr_best            (tr_best),
+      .tr_dist_aged       (tr_dist_aged),
+      .tr_rdist_aged      (tr_rdist_aged),
+      .tr_take_pair       (tr_take_pair),
+      .tr_pair_span       (tr_pair_span),
+      .tr_rpos            (tr_rpos),
+      .tr_block_pass      (tr_block_pass),
+      .tr_block_fail      (tr_block_fail),
+      .tr_refok           (tr_refok),
+      .tr_time            (tr_time),
+      .tr_second          (tr_second),
+      .tr_track_close     (tr_track_close),
+      .tr_score_restart   (tr_score_restart),
+      .tr_event_s4        (tr_event_s4),
+      .tr_event_err_s4    (tr_event_err_s4),
+      .tr_freq_lost_s4    (tr_freq_lost_s4),
+      .tr_freq_lock       (tr_freq_lock),
+      .tr_phase_lock      (tr_phase_lock),
+      .tr_phase_acquired  (tr_phase_acquired),
+      .tr_phase_settled   (tr_phase_settled),
+      .tr_sync_miss       (tr_sync_miss)
   );
 
   // LOOP FILTER, DCO WORD OR NCO STEP

@@ -57,17 +57,33 @@ module ag_tr_score (
   reg                       tr_bdef_q;
   reg         [COUNT_W-1:0] tr_passes_q;
   reg         [COUNT_W-1:0] tr_fails_q;
+  reg                       tr_restart_q;  // restart of the last valid word, not yet applied
+
+  // STATE AFTER A RESTART
+  // The restart decision comes late in its word, so it is registered and the
+  // block state reads as cleared on the next valid word instead.
+  wire        [ WORD_W-1:0] tr_bword;
+  wire signed [  SUM_W-1:0] tr_bsum;
+  wire                      tr_bdef;
+  wire        [COUNT_W-1:0] tr_passes;
+  wire        [COUNT_W-1:0] tr_fails;
+
+  assign tr_bword  = tr_restart_q ? {WORD_W{1'b0}} : tr_bword_q;
+  assign tr_bsum   = tr_restart_q ? {SUM_W{1'b0}} : tr_bsum_q;
+  assign tr_bdef   = !tr_restart_q && tr_bdef_q;
+  assign tr_passes = tr_restart_q ? {COUNT_W{1'b0}} : tr_passes_q;
+  assign tr_fails  = tr_restart_q ? {COUNT_W{1'b0}} : tr_fails_q;
 
   // BLOCK SUM
-  wire signed [  SUM_W-1:0] tr_bsum_new;
-  wire                      tr_bdef_new;
-  wire                      tr_block_end;
-  wire                      tr_pass;
-  wire                      tr_fail;
+  wire signed [SUM_W-1:0] tr_bsum_new;
+  wire                    tr_bdef_new;
+  wire                    tr_block_end;
+  wire                    tr_pass;
+  wire                    tr_fail;
 
-  assign tr_bsum_new = tr_bsum_q + {{(SUM_W - SCORE_W) {tr_score_s3[SCORE_W-1]}}, tr_score_s3};
-  assign tr_bdef_new = tr_bdef_q || tr_defect_s3;
-  assign tr_block_end = (&tr_bword_q[SHORT_BITS-1:0]) && (!tr_long_block || tr_bword_q[WORD_W-1]);
+  assign tr_bsum_new = tr_bsum + {{(SUM_W - SCORE_W) {tr_score_s3[SCORE_W-1]}}, tr_score_s3};
+  assign tr_bdef_new = tr_bdef || tr_defect_s3;
+  assign tr_block_end = (&tr_bword[SHORT_BITS-1:0]) && (!tr_long_block || tr_bword[WORD_W-1]);
   assign tr_pass = tr_bsum_new >= $signed({{(SUM_W - MIN_W) {1'b0}}, tr_score_min});
   assign tr_fail = tr_bsum_new[SUM_W-1];
 
@@ -76,8 +92,8 @@ module ag_tr_score (
   wire [COUNT_W-1:0] tr_fails_inc;
   wire               tr_judged;
 
-  assign tr_passes_inc = (tr_passes_q == COUNT_MAX) ? COUNT_MAX : tr_passes_q + 4'd1;
-  assign tr_fails_inc = (tr_fails_q == COUNT_MAX) ? COUNT_MAX : tr_fails_q + 4'd1;
+  assign tr_passes_inc = (tr_passes == COUNT_MAX) ? COUNT_MAX : tr_passes + 4'd1;
+  assign tr_fails_inc = (tr_fails == COUNT_MAX) ? COUNT_MAX : tr_fails + 4'd1;
   assign tr_judged = tr_valid_s3 && tr_block_end && !tr_bdef_new;
 
   assign tr_block_pass = tr_judged && tr_pass && (tr_passes_inc >= tr_lock_count);
@@ -86,36 +102,38 @@ module ag_tr_score (
   // STAGE 4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_bword_q  <= {WORD_W{1'b0}};
-      tr_bsum_q   <= {SUM_W{1'b0}};
-      tr_bdef_q   <= 1'b0;
-      tr_passes_q <= {COUNT_W{1'b0}};
-      tr_fails_q  <= {COUNT_W{1'b0}};
+      tr_bword_q   <= {WORD_W{1'b0}};
+      tr_bsum_q    <= {SUM_W{1'b0}};
+      tr_bdef_q    <= 1'b0;
+      tr_passes_q  <= {COUNT_W{1'b0}};
+      tr_fails_q   <= {COUNT_W{1'b0}};
+      tr_restart_q <= 1'b0;
     end else if (!regs_enable) begin
-      tr_bword_q  <= {WORD_W{1'b0}};
-      tr_bsum_q   <= {SUM_W{1'b0}};
-      tr_bdef_q   <= 1'b0;
-      tr_passes_q <= {COUNT_W{1'b0}};
-      tr_fails_q  <= {COUNT_W{1'b0}};
+      tr_bword_q   <= {WORD_W{1'b0}};
+      tr_bsum_q    <= {SUM_W{1'b0}};
+      tr_bdef_q    <= 1'b0;
+      tr_passes_q  <= {COUNT_W{1'b0}};
+      tr_fails_q   <= {COUNT_W{1'b0}};
+      tr_restart_q <= 1'b0;
     end else if (tr_valid_s3) begin
-      if (tr_score_restart) begin
-        tr_bword_q  <= {WORD_W{1'b0}};
-        tr_bsum_q   <= {SUM_W{1'b0}};
-        tr_bdef_q   <= 1'b0;
-        tr_passes_q <= {COUNT_W{1'b0}};
-        tr_fails_q  <= {COUNT_W{1'b0}};
-      end else if (tr_block_end) begin
+      tr_restart_q <= tr_score_restart;
+      if (tr_block_end) begin
         tr_bword_q <= {WORD_W{1'b0}};
         tr_bsum_q  <= {SUM_W{1'b0}};
         tr_bdef_q  <= 1'b0;
         if (!tr_bdef_new) begin
           tr_passes_q <= tr_pass ? tr_passes_inc : {COUNT_W{1'b0}};
           tr_fails_q  <= tr_fail ? tr_fails_inc : {COUNT_W{1'b0}};
+        end else begin
+          tr_passes_q <= tr_passes;
+          tr_fails_q  <= tr_fails;
         end
       end else begin
-        tr_bword_q <= tr_bword_q + 8'd1;
-        tr_bsum_q  <= tr_bsum_new;
-        tr_bdef_q  <= tr_bdef_new;
+        tr_bword_q  <= tr_bword + 8'd1;
+        tr_bsum_q   <= tr_bsum_new;
+        tr_bdef_q   <= tr_bdef_new;
+        tr_passes_q <= tr_passes;
+        tr_fails_q  <= tr_fails;
       end
     end
   end

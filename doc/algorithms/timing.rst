@@ -537,8 +537,9 @@ tracking window.
    1/128 a sync at -4% read one eighth high for each 128 eighths of span
    (a total of 158 at a span of 644 gave 9 instead of 8). The RTL keeps t
    and the winner's distance times 611 in registers one word ahead, so the
-   multiply stays off the path of the close. The window resets after the
-   rules below.
+   multiply stays off the path of the close, and for the same reason it
+   registers ``span``, the clipped growth below and their dead-zone tests
+   on the word before the close. The window resets after the rules below.
 
    The reference is *placed* on the winner by ``tsync = bdist - 15456``,
    ``last_span = 0`` and ``frames = 1``. The *growth* of the span per

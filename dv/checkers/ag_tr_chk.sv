@@ -66,8 +66,10 @@ module ag_tr_chk #(
     input logic [RANK_W-1:0] tr_runner,
     input logic [TOTAL_W-1:0] tr_rtotal,
     input logic [DIST_W-1:0] tr_bdist,
+    input logic [DIST_W-1:0] tr_baged,
     input logic tr_bwide,
     input logic [DIST_W-1:0] tr_rdist,
+    input logic [DIST_W-1:0] tr_raged,
     input logic tr_rwide,
     input logic tr_prev,
     input logic [DIST_W-1:0] tr_prev_bdist,
@@ -83,6 +85,7 @@ module ag_tr_chk #(
     input logic tr_track_close,
     input logic tr_winner,
     input logic tr_confirm,
+    input logic signed [TIME_W-1:0] tr_span_ahead,
     input logic tr_enter,
     input logic [1:0] tr_adj_wait
 );
@@ -424,6 +427,40 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active)
       tr_track_close |-> tr_refok && tr_time > width + 128);
 
+  // The aged distances are registers of their own, and the span of a close
+  // is registered on the word before it, which must have moved t on by one
+  // word without a correction.
+  logic                     plain_word_q;
+  logic signed [TIME_W-1:0] time_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plain_word_q  <= 1'b0;
+      time_before_q <= '0;
+    end else if (!regs_enable) begin
+      plain_word_q  <= 1'b0;
+      time_before_q <= '0;
+    end else if (tr_valid_s3) begin
+      plain_word_q  <= tr_refok && !tr_track_close && tr_adj_wait != 2'd2;
+      time_before_q <= tr_time;
+    end
+  end
+
+  ap_best_aged_register :
+  assert property (@(posedge clk) disable iff (!active) tr_baged == dist_aged);
+
+  ap_runner_aged_register :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_raged == ((tr_rdist > DIST_W'(32767 - 32)) ? DIST_W'(32767) : tr_rdist + DIST_W'(32)));
+
+  ap_close_after_plain_word :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close |-> plain_word_q && tr_time == time_before_q + TIME_W'(32));
+
+  ap_close_span_registered :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close |-> tr_span_ahead == TIME_W'(span));
+
   ap_search_closes_at_full_length :
   assert property (@(posedge clk) disable iff (!active)
       tr_search_close |-> !tr_refok && tr_swords == WORDS_W'(512));
@@ -667,7 +704,7 @@ module ag_tr_chk #(
   // The correction of a fine event falls three words later, inside an open window.
   ap_correction_in_open_window :
   assert property (@(posedge clk) disable iff (!active)
-      tr_adj_wait != 0 |-> !tr_track_close && !tr_search_close);
+      tr_adj_wait != 0 |-> tr_refok && !tr_track_close && !tr_search_close);
 
   // SLIP STATE
   ap_bad_below_unlock_count :
