@@ -183,12 +183,14 @@ module ag_tr_sync (
     input [FRAMES_W-1:0] frames;
     reg signed [THIRD_W-1:0] growth_ext;
     reg signed [THIRD_W-1:0] growth_85;
+    reg signed [ TIME_W-1:0] growth_third;
     reg signed [ TIME_W-1:0] growth_frame;
     begin
       growth_ext = {{(THIRD_W - TIME_W) {growth[TIME_W-1]}}, growth};
       growth_85 = (growth_ext <<< 6) + (growth_ext <<< 4) + (growth_ext <<< 2) + growth_ext;
       // A third is 85/256, the bits above the divide by 256.
-      growth_frame = (frames == FRAMES_MAX) ? {growth_85[THIRD_W-1], growth_85[THIRD_W-1:8]}
+      growth_third = {growth_85[THIRD_W-1], growth_85[THIRD_W-1:8]};
+      growth_frame = (frames == FRAMES_MAX) ? growth_third
           : (frames == FRAMES_ONE) ? growth : (growth >>> 1);
       growth_clipped = (growth_frame > EVENT_LIMIT) ? EVENT_LIMIT
           : (growth_frame < -EVENT_LIMIT) ? -EVENT_LIMIT : growth_frame;

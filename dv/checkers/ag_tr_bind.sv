@@ -86,6 +86,7 @@ bind ag_tr ag_tr_chk #(
     .tr_winner          (u_window.tr_winner),
     .tr_confirm         (u_sync.tr_confirm),
     .tr_span_ahead      (u_sync.tr_span_q),
+    .tr_growth_ahead    (u_sync.tr_growth_q),
     .tr_enter           (u_window.tr_enter),
     .tr_adj_wait        (u_sync.tr_adj_wait_q)
 );

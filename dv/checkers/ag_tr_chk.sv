@@ -86,6 +86,7 @@ module ag_tr_chk #(
     input logic tr_winner,
     input logic tr_confirm,
     input logic signed [TIME_W-1:0] tr_span_ahead,
+    input logic signed [11:0] tr_growth_ahead,
     input logic tr_enter,
     input logic [1:0] tr_adj_wait
 );
@@ -460,6 +461,21 @@ module ag_tr_chk #(
   ap_close_span_registered :
   assert property (@(posedge clk) disable iff (!active)
       sync_word && tr_track_close |-> tr_span_ahead == TIME_W'(span));
+
+  // Growth of the span per frame since the last sync the reference ran on
+  // past, a third taken as 85/256, clipped to 1024
+  int growth;
+  int growth_frame;
+  int growth_clip;
+
+  assign growth = int'(span) - int'(tr_last_span);
+  assign growth_frame = (tr_frames == 2'd3) ? ((growth * 85) >>> 8)
+      : (tr_frames == 2'd2) ? (growth >>> 1) : growth;
+  assign growth_clip = (growth_frame > 1024) ? 1024 : (growth_frame < -1024) ? -1024 : growth_frame;
+
+  ap_close_growth_registered :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close |-> int'(tr_growth_ahead) == growth_clip);
 
   ap_search_closes_at_full_length :
   assert property (@(posedge clk) disable iff (!active)
