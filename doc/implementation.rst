@@ -530,7 +530,8 @@ behaviour of the model unchanged, word for word.
 
 The checker ``ag_tr_chk`` asserts the two rules that the retiming relies
 on (the word before a close, the correction in an open window) and
-compares the registered span and aged distances with their definitions.
+compares the registered span, growth and aged distances with their
+definitions.
 
 We measured the floorplan stage of both variants with the stock flow,
 before and after the retiming, in a build folder outside the repository:
@@ -559,8 +560,8 @@ those of ``synth_stat.txt``.
      - ``tr_bdist_q`` to ``tr_adj_lag_q``
    * - ``ag_tr``
      - after
-     - 20,828
-     - 632.10
+     - 20,753
+     - 686.37
      - ``tr_baged_q`` to ``tr_growth_q``
    * - ``ag_tr_a``
      - before
@@ -569,15 +570,14 @@ those of ``synth_stat.txt``.
      - ``regs_lock_cfg`` (PHASE_TOL) to ``tr_time_q``
    * - ``ag_tr_a``
      - after
-     - 20,480
-     - 614.00
-     - ``tr_pair_dist_s3`` to the cross-window span ``tr_span_rb_q``
+     - 20,614
+     - 702.58
+     - ``tr_baged_q`` to ``tr_grow_wide_q``
 
-The loop filter ``ag_tr_loop`` now has paths close to these: the
-second-order event step (``tr_q0_q`` to ``tr_q1_q``, a square) has
-663.36 ps of slack in variant S, and the integrator with its clamp
-(``tr_intg_q`` back to itself) has 656.35 ps in variant A. Placement, clock
-tree synthesis and routing have not been run on the retimed RTL.
+After the retiming the next paths of variant S are the cross-window span
+``tr_span_bb_q`` (696.37 ps) and the integrator of ``ag_tr_loop``
+(703.03 ps). Placement, clock tree synthesis and routing have not been
+run on the retimed RTL.
 
 Gate-level simulation
 ---------------------
