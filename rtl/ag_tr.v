@@ -237,6 +237,7 @@ module ag_tr (
   wire        [TOTAL_W-1:0] tr_best;
   wire        [ DIST_W-1:0] tr_dist_aged;
   wire        [ DIST_W-1:0] tr_rdist_aged;
+  wire        [ DIST_W-1:0] tr_dist_kept;
   wire                      tr_take_pair;
   wire signed [ TIME_W-1:0] tr_pair_span;
   wire        [ RATE_W-1:0] tr_rpos;
@@ -274,6 +275,7 @@ module ag_tr (
       .tr_best             (tr_best),
       .tr_dist_aged        (tr_dist_aged),
       .tr_rdist_aged       (tr_rdist_aged),
+      .tr_dist_kept        (tr_dist_kept),
       .tr_take_pair        (tr_take_pair),
       .tr_pair_span        (tr_pair_span),
       .tr_rpos             (tr_rpos)
@@ -308,6 +310,7 @@ module ag_tr (
       .tr_best            (tr_best),
       .tr_dist_aged       (tr_dist_aged),
       .tr_rdist_aged      (tr_rdist_aged),
+      .tr_dist_kept       (tr_dist_kept),
       .tr_take_pair       (tr_take_pair),
       .tr_pair_span       (tr_pair_span),
       .tr_rpos            (tr_rpos),

@@ -21,6 +21,7 @@ module ag_tr_sync (
     tr_best,
     tr_dist_aged,
     tr_rdist_aged,
+    tr_dist_kept,
     tr_take_pair,
     tr_pair_span,
     tr_rpos,
@@ -60,7 +61,6 @@ module ag_tr_sync (
   localparam [FRAMES_W-1:0] FRAMES_ONE = 2'd1;
   localparam [FRAMES_W-1:0] FRAMES_MAX = 2'd3;
   localparam signed [TIME_W-1:0] EVENT_LIMIT = 16'sd1024;
-  localparam [DIST_W-1:0] DIST_KEPT = 15'd32735;  // ages to the saturated distance
   localparam signed [TIME_W-1:0] WORD_EIGHTHS = 16'sd32;
   localparam signed [TIME_W-1:0] FRAME_LESS_WORD = 16'sd15424;  // 15456 - 32
   localparam signed [TIME_W-1:0] WINDOW = 16'sd1024;
@@ -98,6 +98,7 @@ module ag_tr_sync (
   input wire [TOTAL_W-1:0] tr_best;
   input wire [DIST_W-1:0] tr_dist_aged;
   input wire [DIST_W-1:0] tr_rdist_aged;
+  input wire [DIST_W-1:0] tr_dist_kept;
   input wire tr_take_pair;
   input wire [TIME_W-1:0] tr_pair_span;  // signed
   input wire [RATE_W-1:0] tr_rpos;
@@ -205,7 +206,6 @@ module ag_tr_sync (
     end
   endfunction
 
-  wire        [DIST_W-1:0] tr_dist_kept;
   wire signed [TIME_W-1:0] tr_span_take;
   wire signed [TIME_W-1:0] tr_span_keep;
   wire signed [TIME_W-1:0] tr_growth_take;
@@ -216,7 +216,6 @@ module ag_tr_sync (
   wire                     tr_span_wide_next;
   wire                     tr_grow_wide_next;
 
-  assign tr_dist_kept = (tr_dist_aged > DIST_KEPT) ? DIST_KEPT : tr_dist_aged;
   assign tr_span_take = tr_pair_span;
   assign tr_span_keep = tr_time_q - $signed({1'b0, tr_dist_kept});
   assign tr_growth_take = growth_clipped(tr_span_take - tr_last_span_q, tr_frames_q);

@@ -32,6 +32,7 @@ module ag_tr_window (
     tr_best,
     tr_dist_aged,
     tr_rdist_aged,
+    tr_dist_kept,
     tr_take_pair,
     tr_pair_span,
     tr_rpos
@@ -50,6 +51,7 @@ module ag_tr_window (
   localparam integer RATE_W = TIME_W + 10;  // eighths times 611, 2^16 * 144 / 15456 rounded
   localparam [DIST_W-1:0] DIST_MAX = 15'd32767;
   localparam [DIST_W-1:0] DIST_STEP = 15'd32;
+  localparam [DIST_W-1:0] DIST_KEPT = 15'd32735;  // ages to the saturated distance
   localparam [DIST_W-1:0] PAIR_GAP_LO = 15'd14432;  // two syncs one frame apart, 15456 - 1024
   localparam [DIST_W-1:0] PAIR_GAP_HI = 15'd16480;  // 15456 + 1024
   // A candidate of the last search window lies 16384 further back at the close of this one.
@@ -96,6 +98,7 @@ module ag_tr_window (
   output wire [TOTAL_W-1:0] tr_best;
   output wire [DIST_W-1:0] tr_dist_aged;
   output wire [DIST_W-1:0] tr_rdist_aged;
+  output wire [DIST_W-1:0] tr_dist_kept;
   output wire tr_take_pair;
   output wire [TIME_W-1:0] tr_pair_span;  // signed
   output wire [RATE_W-1:0] tr_rpos;
@@ -106,6 +109,7 @@ module ag_tr_window (
   reg         [ RANK_W-1:0] tr_brank_q;
   reg         [ DIST_W-1:0] tr_bdist_q;
   reg         [ DIST_W-1:0] tr_baged_q;  // tr_bdist_q aged by this word
+  reg         [ DIST_W-1:0] tr_bkept_q;  // tr_baged_q, at most DIST_KEPT
   reg                       tr_bwide_q;
   reg                       tr_bnarrow_q;
   reg                       tr_blast_q;  // the best pair is the last pair formed
@@ -145,6 +149,7 @@ module ag_tr_window (
   assign tr_best = tr_best_q;
   assign tr_dist_aged = tr_baged_q;
   assign tr_rdist_aged = tr_raged_q;
+  assign tr_dist_kept = tr_bkept_q;
   assign tr_rpos = tr_rpos_q;
   assign tr_width = tr_second ? WINDOW_TWO : WINDOW;
   assign tr_search_close = !tr_refok && (tr_swords_q == SEARCH_WORDS);
@@ -363,11 +368,14 @@ module ag_tr_window (
   // AGED DISTANCES OF THE NEXT WORD
   wire [DIST_W-1:0] tr_baged_next;
   wire [DIST_W-1:0] tr_raged_next;
+  wire [DIST_W-1:0] tr_bkept_next;
 
   assign tr_baged_next = (tr_bdist_next > DIST_MAX - DIST_STEP) ? DIST_MAX
       : tr_bdist_next + DIST_STEP;
   assign tr_raged_next = (tr_rdist_next > DIST_MAX - DIST_STEP) ? DIST_MAX
       : tr_rdist_next + DIST_STEP;
+  assign tr_bkept_next = (tr_bdist_next > DIST_KEPT - DIST_STEP) ? DIST_KEPT
+      : tr_bdist_next + DIST_STEP;
 
   // SCALED TIMES
   // The constant multiply by 611 is shift-adds from registers, off the close path.
@@ -411,15 +419,15 @@ module ag_tr_window (
     end
   endfunction
 
+  // A search window that takes a reference keeps no candidates, so only the
+  // last select waits for the take.
   wire [DIST_W-1:0] tr_prev_bdist_next;
   wire [DIST_W-1:0] tr_prev_rdist_next;
-  wire [DIST_W-1:0] tr_bdist_load;
-  wire [DIST_W-1:0] tr_rdist_load;
+  wire              tr_prev_held;
 
-  assign tr_prev_bdist_next = tr_prev_keep ? tr_dist_aged : tr_prev_bdist_q;
-  assign tr_prev_rdist_next = tr_prev_keep ? tr_rdist_aged : tr_prev_rdist_q;
-  assign tr_bdist_load = tr_search_take ? {DIST_W{1'b0}} : tr_bdist_next;
-  assign tr_rdist_load = tr_search_take ? {DIST_W{1'b0}} : tr_rdist_next;
+  assign tr_prev_held = tr_search_close && !tr_defect_s3;
+  assign tr_prev_bdist_next = tr_prev_held ? tr_dist_aged : tr_prev_bdist_q;
+  assign tr_prev_rdist_next = tr_prev_held ? tr_rdist_aged : tr_prev_rdist_q;
 
   // STAGE 4
   always @(posedge clk or negedge rst_n) begin
@@ -429,6 +437,7 @@ module ag_tr_window (
       tr_brank_q      <= {RANK_W{1'b0}};
       tr_bdist_q      <= {DIST_W{1'b0}};
       tr_baged_q      <= DIST_STEP;
+      tr_bkept_q      <= DIST_STEP;
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
@@ -457,6 +466,7 @@ module ag_tr_window (
       tr_brank_q      <= {RANK_W{1'b0}};
       tr_bdist_q      <= {DIST_W{1'b0}};
       tr_baged_q      <= DIST_STEP;
+      tr_bkept_q      <= DIST_STEP;
       tr_bwide_q      <= 1'b0;
       tr_bnarrow_q    <= 1'b0;
       tr_blast_q      <= 1'b0;
@@ -480,12 +490,19 @@ module ag_tr_window (
       tr_span_rr_q    <= CROSS_OFFSET;
       tr_rpos_q       <= RATE_WORD;
     end else if (tr_valid_s3) begin
-      tr_swords_q  <= tr_swords_next;
-      tr_rpos_q    <= tr_rpos_next;
-      tr_span_bb_q <= cross_span(tr_prev_bdist_next, tr_bdist_load);
-      tr_span_br_q <= cross_span(tr_prev_rdist_next, tr_bdist_load);
-      tr_span_rb_q <= cross_span(tr_prev_bdist_next, tr_rdist_load);
-      tr_span_rr_q <= cross_span(tr_prev_rdist_next, tr_rdist_load);
+      tr_swords_q <= tr_swords_next;
+      tr_rpos_q   <= tr_rpos_next;
+      if (tr_search_take) begin
+        tr_span_bb_q <= cross_span(tr_prev_bdist_q, {DIST_W{1'b0}});
+        tr_span_br_q <= cross_span(tr_prev_rdist_q, {DIST_W{1'b0}});
+        tr_span_rb_q <= cross_span(tr_prev_bdist_q, {DIST_W{1'b0}});
+        tr_span_rr_q <= cross_span(tr_prev_rdist_q, {DIST_W{1'b0}});
+      end else begin
+        tr_span_bb_q <= cross_span(tr_prev_bdist_next, tr_bdist_next);
+        tr_span_br_q <= cross_span(tr_prev_rdist_next, tr_bdist_next);
+        tr_span_rb_q <= cross_span(tr_prev_bdist_next, tr_rdist_next);
+        tr_span_rr_q <= cross_span(tr_prev_rdist_next, tr_rdist_next);
+      end
 
       // A reference taken by a search window starts the tracking window empty.
       if (tr_search_take) begin
@@ -493,6 +510,7 @@ module ag_tr_window (
         tr_brank_q   <= {RANK_W{1'b0}};
         tr_bdist_q   <= {DIST_W{1'b0}};
         tr_baged_q   <= DIST_STEP;
+        tr_bkept_q   <= DIST_STEP;
         tr_bwide_q   <= 1'b0;
         tr_bnarrow_q <= 1'b0;
         tr_blast_q   <= 1'b0;
@@ -510,6 +528,7 @@ module ag_tr_window (
         tr_brank_q   <= tr_brank_next;
         tr_bdist_q   <= tr_bdist_next;
         tr_baged_q   <= tr_baged_next;
+        tr_bkept_q   <= tr_bkept_next;
         tr_bwide_q   <= tr_bwide_next;
         tr_bnarrow_q <= tr_bnarrow_next;
         tr_blast_q   <= tr_blast_next;

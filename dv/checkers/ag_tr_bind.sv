@@ -67,6 +67,7 @@ bind ag_tr ag_tr_chk #(
     .tr_rtotal          (u_window.tr_rtotal_q),
     .tr_bdist           (u_window.tr_bdist_q),
     .tr_baged           (u_window.tr_baged_q),
+    .tr_bkept           (u_window.tr_bkept_q),
     .tr_bwide           (u_window.tr_bwide_q),
     .tr_rdist           (u_window.tr_rdist_q),
     .tr_raged           (u_window.tr_raged_q),

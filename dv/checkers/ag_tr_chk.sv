@@ -67,6 +67,7 @@ module ag_tr_chk #(
     input logic [TOTAL_W-1:0] tr_rtotal,
     input logic [DIST_W-1:0] tr_bdist,
     input logic [DIST_W-1:0] tr_baged,
+    input logic [DIST_W-1:0] tr_bkept,
     input logic tr_bwide,
     input logic [DIST_W-1:0] tr_rdist,
     input logic [DIST_W-1:0] tr_raged,
@@ -449,6 +450,10 @@ module ag_tr_chk #(
 
   ap_best_aged_register :
   assert property (@(posedge clk) disable iff (!active) tr_baged == dist_aged);
+
+  ap_best_kept_register :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_bkept == ((dist_aged > DIST_W'(32735)) ? DIST_W'(32735) : dist_aged));
 
   ap_runner_aged_register :
   assert property (@(posedge clk) disable iff (!active)
