@@ -560,9 +560,9 @@ those of ``synth_stat.txt``.
      - ``tr_bdist_q`` to ``tr_adj_lag_q``
    * - ``ag_tr``
      - after
-     - 20,753
-     - 686.37
-     - ``tr_baged_q`` to ``tr_growth_q``
+     - 20,863
+     - 712.96
+     - ``tr_pair_dist_s3`` to ``tr_growth_q``
    * - ``ag_tr_a``
      - before
      - 19,174
@@ -570,14 +570,14 @@ those of ``synth_stat.txt``.
      - ``regs_lock_cfg`` (PHASE_TOL) to ``tr_time_q``
    * - ``ag_tr_a``
      - after
-     - 20,614
-     - 702.58
-     - ``tr_baged_q`` to ``tr_grow_wide_q``
+     - 20,086
+     - 742.54
+     - ``tr_pair_dist_s3`` to the cross-window span ``tr_span_rr_q``
 
-After the retiming the next paths of variant S are the cross-window span
-``tr_span_bb_q`` (696.37 ps) and the integrator of ``ag_tr_loop``
-(703.03 ps). Placement, clock tree synthesis and routing have not been
-run on the retimed RTL.
+After the retiming the next path of variant S is the second-order event
+step of ``ag_tr_loop`` (``tr_q0_q`` to ``tr_q1_q``, a square), with
+713.22 ps of slack. Placement, clock tree synthesis and routing have not
+been run on the retimed RTL.
 
 Gate-level simulation
 ---------------------
