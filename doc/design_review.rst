@@ -14,7 +14,7 @@ model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
 The review of the first fixes for those two slips gave R47 to R49.
 The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
-gave R50.
+gave R50. A sweep of the model outside the test lists gave R51.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -589,3 +589,24 @@ of them pass.
        ``test_halving_follows_phase_lock_before_the_word``,
        ``ap_gear_locked_acquisition``, the named model case
        ``lock_800-seed505-plus4``, ``test-lock_800``
+   * - R51
+     - Variant S, model sweep outside the test lists at 0.8 and 1.2
+       Gbit/s. Seed 526 at -4% with enable at edge 32 (0.8 Gbit/s): the
+       search window accepted a best marked by ``bnext``, the 8T-9T pair
+       one run before the sync, so the first fine event read 717 eighths
+       where the channel gave about 644. Phase lock set with the loop about
+       0.45% off, and the first span in phase lock (-148) only set
+       ``strike``, so the flag stayed set over 14 bit slips. The same take
+       slipped seeds 525 (0.8 Gbit/s, -4%) and 535 (1.2 Gbit/s, +4%), and
+       in the first tracking window it made seed 500 at -4% late at both
+       rates.
+     - high
+     - The acceptance of every window needs ``bnext = 0``, in the two-frame
+       window too. A refused search window keeps its candidates for the
+       cross-window rule and a refused tracking window is a missed sync.
+       Making a wide span before ``held`` clear phase lock, with or without
+       a fine event, left flagged slips in these runs and was not taken.
+     - ``test_best_followed_by_an_ineligible_neighbour_is_flagged``, the
+       named model cases ``sweep_800-seed526-minus4``,
+       ``sweep_1200-seed535-plus4`` and ``sweep_800-seed500-minus4``,
+       ``test-model-targets``

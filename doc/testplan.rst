@@ -723,6 +723,9 @@ Decisions
   testbench rounds. They check the lock bound, no slip from the first lock
   to bit 10,000 and, for ``va_slip-seed5403-minus1``, the fall within 7,728
   bits of the step and the relock within 8,000 bits of the fall.
+- Model sweep runs that slipped with the lock flags set are named model
+  cases of variant S too (``sweep_800-seed526-minus4`` and two more), with
+  the same checks at the enable edge of the sweep.
 - The directed run ``lock_cross_window`` is a model case as well, at its
   enable edge, and there the model must also take the runner-up of the
   second search window by the cross-window rule.

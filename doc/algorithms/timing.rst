@@ -309,7 +309,7 @@ run is most often the second 9T of the sync itself, so ``best`` is then the
 take it (below). The runner-up keeps the mark in ``rnext`` when a longer
 pair takes ``best``, because its next run is the same. A pair entered
 directly as runner-up is not marked, since ``blast`` follows ``best``
-only. The mark has no other effect on the window.
+only. A window never accepts a marked ``best`` (below).
 
 ``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
 at every word, ahead of the decision. A window *resets* by setting
@@ -321,7 +321,7 @@ The winner of a window is *accepted* when
 
 .. code-block:: text
 
-   wdef = 0  and  btie = 0  and  brank - runner >= 2*SYNC_MARGIN  and
+   wdef = 0  and  btie = 0  and  bnext = 0  and  brank - runner >= 2*SYNC_MARGIN  and
    (bwide = 1 if flock = 0, bnarrow = 1 if flock = 1)
 
 with ``flock`` before the word. The two-frame tracking window drops the
@@ -332,6 +332,15 @@ which comes first, or that holds two syncs. This covers a blank, a defect, a
 window that missed its sync and a window of heavy noise. The total of the
 winner, not its rank, is checked against the spacing (``dev`` in the sync
 timing).
+
+A ``best`` marked by ``bnext`` is refused because it is mostly the 8T-9T
+pair one run before the sync. Taken as the reference or confirmed in a
+tracking window, it puts the span off by that run, near 70 eighths, and
+``dev`` cannot see this. The fine event then leaves the loop about 0.45%
+off frequency. The phase score can still pass on such a loop, so phase lock
+was set while the sampling slipped one bit every 230 to 280 bits. A
+refused search window stores the marked pair as not wide for the
+cross-window rule, and a refused tracking window confirms no sync.
 
 A search window whose start lies within 2,048 samples less one frame of a
 sync (up to 10% of windows at +4%) contains two syncs, and their pairs
@@ -530,7 +539,8 @@ tracking window.
    the sync is *confirmed* when the winner is accepted and ``|dev| <=
    TOTAL_TOL``. In the two-frame window (``second = 1``, which occurs only
    while ``flock = 0``) the margin is dropped from the acceptance, so the
-   winner needs ``wdef = 0``, ``btie = 0`` and ``bwide = 1`` only. The
+   winner needs ``wdef = 0``, ``btie = 0``, ``bnext = 0`` and ``bwide =
+   1`` only. The
    one-frame window needs the margin before frequency lock as after it.
    ``dev`` compares the pair total with 18T at the sampling
    rate that ``span`` implies, and 611/65536 is 144/15456 rounded. With
@@ -1531,6 +1541,109 @@ which is why some of these runs are in time in the table above.
        timing noise crossed a bit edge.
      - no slip, the acquisition gains halved in phase lock in variant S
        (design review R50), lock at 4,613 bits in the model
+
+Sweep outside the test lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We swept the bit-exact model outside the test lists at 0.8 and 1.2
+Gbit/s, ±4%, channel seeds 500 to 539 in variant S and 500 to 519 in
+variant A, with CTRL.ENABLE at every edge from 25 to 50 (S) and 34 to 58
+(A). Each run lasts 16,000 bits. A slip is a sample whose bit is not the
+one after the bit of the sample before, counted from the first word with
+both flags set. Before the ``bnext`` term in the acceptance, 12 of the
+4,160 runs of variant S slipped after lock, every one of them with the
+flags set, and none of variant A. The traced runs among them (seeds 500,
+525, 526 and 535) had accepted a ``best`` marked by ``bnext`` in a search or
+tracking window.
+
+We ran every slipping or late run of the sweep again with the acceptance
+as it is now, and a random sample of 420 runs drawn from the whole sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Rule
+     - By 8,000 bits
+     - Late
+     - Never
+     - Slip after lock
+   * - Slipping or late, S (75)
+     - before
+     - 5
+     - 70
+     - 0
+     - 12
+   * - Slipping or late, S (75)
+     - now
+     - 58
+     - 17
+     - 0
+     - 6
+   * - Late, A (4)
+     - before
+     - 0
+     - 4
+     - 0
+     - 0
+   * - Late, A (4)
+     - now
+     - 4
+     - 0
+     - 0
+     - 0
+   * - Sample, S at 0.8 Gbit/s (160)
+     - before
+     - 158
+     - 2
+     - 0
+     - 0
+   * - Sample, S at 0.8 Gbit/s (160)
+     - now
+     - 159
+     - 1
+     - 0
+     - 0
+   * - Sample, S at 1.2 Gbit/s (160)
+     - before
+     - 158
+     - 2
+     - 0
+     - 0
+   * - Sample, S at 1.2 Gbit/s (160)
+     - now
+     - 159
+     - 1
+     - 0
+     - 0
+   * - Sample, A (100)
+     - before
+     - 100
+     - 0
+     - 0
+     - 0
+   * - Sample, A (100)
+     - now
+     - 100
+     - 0
+     - 0
+     - 0
+
+In the sample, four runs locked earlier and two lost a frame, seed 504 at
++4% in variant S at 1.2 Gbit/s (5,124 to 7,059 bits) and in variant A at
+0.8 Gbit/s (5,125 to 7,056 bits). In both the refused ``best`` of the first
+search window was the sync, and its stored candidate was kept out of the
+cross-window rule, so the clear winner of the second window became the
+reference. The median lock bit did not move in any group.
+
+Six runs still slip with the flags set (variant S, seeds 516, 519, 539 and
+521 at 0.8 Gbit/s -4%, enable at edges 29, 27, 42 and 37, and seeds 521
+and 528 at 1.2 Gbit/s +4%, edges 34 and 35). No window in them took a
+marked ``best``. Their slips come after phase lock and before the second
+good sync, while the loop runs at the halved acquisition gains of design
+review R50. The refusal leaves these six runs as they were, and so did
+clearing phase lock on a wide span before ``held``, with or without a fine
+event.
 
 Timing error
 ~~~~~~~~~~~~

@@ -174,8 +174,12 @@ class WindowMax:
         self.last = 0
 
     def accepted(self, margin, flock):
+        """A best marked by bnext is refused. It is mostly the 8T-9T pair one
+        run before the sync, and a fine event taken on it is off by that run,
+        which leaves the loop near 0.45% off frequency in phase lock."""
         runs = self.narrow if flock else self.wide
-        return bool(not self.defect and not self.tie and self.rank - self.runner >= 2 * margin and runs)
+        return bool(not self.defect and not self.tie and not self.bnext
+                    and self.rank - self.runner >= 2 * margin and runs)
 
     def two_syncs(self):
         """Both pairs wide and one frame apart, as when a search window

@@ -270,6 +270,14 @@ NAMED_A = [
            defects=[ch.blank_burst(3640, 480)], testbench_nco=True),
     _named("va_lock_1550-seed4803-plus4", 1550, 4803, 40000, 42, testbench_nco=True),
 ]
+# Model sweep runs that slipped under a set lock flag after a window took a
+# best marked by bnext, the search window in the first two and the first
+# tracking window in the third.
+NAMED_SWEEP_S = [
+    _named("sweep_800-seed526-minus4", 800, 526, -40000, 32),
+    _named("sweep_1200-seed535-plus4", 1200, 535, 40000, 37),
+    _named("sweep_800-seed500-minus4", 800, 500, -40000, 26),
+]
 SLIP_STEP = 12000 + 3 * 483  # fourth seed of va_slip
 NAMED_SLIP_A = _named("va_slip-seed5403-minus1", 1200, 5403, 0, 50, step_bit=SLIP_STEP,
                       step_ppm=-10000, testbench_nco=True,
@@ -292,6 +300,12 @@ def _check_named(flag, position, case):
 @pytest.mark.target
 @pytest.mark.parametrize("case", NAMED_S, ids=lambda case: case["name"])
 def test_target_named_case_s(case):
+    _check_named(*lock_trace_s(case), case)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", NAMED_SWEEP_S, ids=lambda case: case["name"])
+def test_target_sweep_case_s(case):
     _check_named(*lock_trace_s(case), case)
 
 

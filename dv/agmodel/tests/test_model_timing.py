@@ -209,11 +209,13 @@ def test_best_followed_by_an_ineligible_neighbour_is_flagged():
     window.refuse(1)  # the sync with its second run over the limit
     assert (window.best, window.bnext, window.last, window.rnext) == (136, 1, 0, 0)
     assert window.candidates() == ((300, 0), (50, 1))
+    assert not window.accepted(0, 0)  # a window never takes the marked best
     # A longer pair apart from it takes the best, and the flag goes with
     # the old best to the runner-up
     window.enter(_runs(67, 66, dist=100), 1, 0)  # rank 265
     assert (window.best, window.bnext, window.runner, window.rdist, window.rnext) == (133, 0, 264, 300, 1)
     assert window.candidates() == ((100, 1), (300, 0))
+    assert window.accepted(0, 0)
     # A runner-up entered on its own rank carries no flag
     window.enter(_runs(66, 66, dist=80), 1, 0)  # rank 264, not above the runner-up
     assert window.rnext == 1
