@@ -154,12 +154,12 @@ module ag_tr_window (
   assign tr_width = tr_second ? WINDOW_TWO : WINDOW;
   assign tr_search_close = !tr_refok && (tr_swords_q == SEARCH_WORDS);
   assign tr_lead_ok = (tr_brank_q - tr_runner_q) >= {{(RANK_W - COUNT_W - 1) {1'b0}}, tr_cfg_sync_margin, 1'b0};
-  assign tr_winner = !tr_wdef_q && !tr_btie_q && tr_lead_ok &&
+  assign tr_winner = !tr_wdef_q && !tr_btie_q && !tr_bnext_q && tr_lead_ok &&
       (tr_freq_lock ? tr_bnarrow_q : tr_bwide_q);
 
   // Before frequency lock the two-frame window takes its winner on dev alone.
-  assign tr_track_winner = (tr_second && !tr_freq_lock) ? (!tr_wdef_q && !tr_btie_q && tr_bwide_q)
-      : tr_winner;
+  assign tr_track_winner = (tr_second && !tr_freq_lock) ?
+      (!tr_wdef_q && !tr_btie_q && !tr_bnext_q && tr_bwide_q) : tr_winner;
 
   // TWO SYNCS IN A SEARCH WINDOW
   // The margin fails when the window holds two syncs, so a wide runner-up

@@ -496,6 +496,10 @@ module ag_tr_chk #(
   ap_no_accept_on_a_tie :
   assert property (@(posedge clk) disable iff (!active) tr_winner || tr_confirm |-> !tr_btie);
 
+  // A best pair one run off the sync is never taken by its window.
+  ap_no_accept_before_ineligible :
+  assert property (@(posedge clk) disable iff (!active) tr_winner || tr_confirm |-> !tr_bnext);
+
   // dev of a tracking window, 611 being 2^16 * 144 / 15456 rounded
   int track_dev;
 
@@ -517,7 +521,8 @@ module ag_tr_chk #(
   // A clear winner that fails dev in the second window becomes the reference.
   ap_second_window_winner_kept :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_track_close && tr_second && !tr_confirm && !tr_wdef && !tr_btie && tr_bwide
+      sync_word && tr_track_close && tr_second && !tr_confirm && !tr_wdef && !tr_btie && !tr_bnext &&
+      tr_bwide
       |=> tr_refok && !tr_second);
 
   // Only the two-frame window before frequency lock confirms without the margin.
