@@ -609,4 +609,5 @@ of them pass.
      - ``test_best_followed_by_an_ineligible_neighbour_is_flagged``, the
        named model cases ``sweep_800-seed526-minus4``,
        ``sweep_1200-seed535-plus4`` and ``sweep_800-seed500-minus4``,
-       ``test-model-targets``
+       ``test-model-targets``, ``ap_no_accept_before_ineligible`` in every
+       top-level test
