@@ -489,6 +489,16 @@ does, followed by the same check.
      - 27,944
      - 0
      - pass
+   * - ``ag_eq_lms``
+     - 13,000
+     - 1,659.9
+     - 414.5
+     - 41.3
+     - 924.2
+     - 48.6
+     - 13,233
+     - 0
+     - pass
    * - ``ag_vit``
      - 23,593
      - 3,075.8
