@@ -499,6 +499,16 @@ does, followed by the same check.
      - 13,233
      - 0
      - pass
+   * - ``ag_eq_grad``
+     - 17,171
+     - 1,987.9
+     - 575.2
+     - 63.8
+     - 1,299.2
+     - 41.7
+     - 17,436
+     - 0
+     - pass
    * - ``ag_vit``
      - 23,593
      - 3,075.8
