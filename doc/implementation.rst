@@ -103,56 +103,55 @@ in the unit.
      - 98
      - 6,795.0 (``pclk``)
    * - ``ag_regs``
-     - 13,398
+     - 13,219
      - 2,340
-     - 834.2
+     - 834.9
    * - ``ag_cond``
-     - 4,176
+     - 4,163
      - 329
-     - 1,208.1
+     - 1,257.9
    * - ``ag_tr``
-     - 20,049
-     - 677
-     - 381.8
+     - 21,187
+     - 870
+     - 633.4
    * - ``ag_eq``
      - 64,335
      - 4,187
-     - 847.7
+     - 847.8
    * - ``ag_lvl``
-     - 13,131
+     - 13,678
      - 697
-     - 703.2
+     - 738.9
    * - ``ag_vit``
-     - 24,929
+     - 23,422
      - 1,243
-     - 1,096.5
+     - 1,089.3
    * - ``ag_out``
      - 152
      - 27
-     - 1,674.3
+     - 1,673.6
    * - top level
      - 10
      - 4
-     - 1,553.9
+     - 1,560.5
    * - Total
-     - 140,529
+     - 140,515
      -
-     - 381.8
+     - 633.4
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,110.5 ps of slack. The worst path of the design is in the sync detector
-of ``ag_tr``, from the distance of the window maximum to the product of
-the reference correction (381.8 ps of slack). This synthesis run precedes
-the retiming of that detector (see Layout). Stage 2 of ``ag_lvl``, from the live
-LEVEL shift through the shifted targets into the sums of levels 0 and 15,
-has 668.2 ps. The coefficient
+1,105.8 ps of slack. Since the retiming of the sync detector (see Layout)
+the worst path of the design is in the loop filter of ``ag_tr``, from the
+last step register of a fine-event correction (``tr_q2_q``) into the
+integrator (``tr_intg_q``), with 633.4 ps. The worst path of ``ag_lvl`` runs from the
+registered gain of stage 3 into a level accumulator (738.9 ps). The coefficient
 accumulators of ``ag_eq`` subtract both scaled updates before the marker
 of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
-(846.6 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
-has 832.8 ps.
+(847.8 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
+has 834.9 ps.
 
 The requirements set no cell budget, so the counts are reported only.
 ``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,335 with the LMS.
