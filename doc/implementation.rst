@@ -259,33 +259,33 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - 98
      - 6,795.0 (``pclk``)
    * - ``ag_regs``
-     - 13,205
+     - 13,351
      - 2,340
-     - 895.0
+     - 867.8
    * - ``ag_interp``
-     - 10,661
+     - 9,981
      - 421
-     - 874.4
+     - 762.8
    * - ``ag_cond``
-     - 4,176
+     - 4,163
      - 329
-     - 1,208.1
+     - 1,257.9
    * - ``ag_tr``
-     - 19,235
-     - 699
-     - 349.9
+     - 20,060
+     - 892
+     - 714.7
    * - ``ag_eq``
      - 64,335
      - 4,187
-     - 908.5
+     - 881.2
    * - ``ag_lvl``
-     - 13,131
+     - 13,678
      - 697
-     - 703.2
+     - 738.9
    * - ``ag_vit``
-     - 25,655
+     - 22,101
      - 1,243
-     - 1,072.1
+     - 1,104.4
    * - ``ag_out``
      - 555
      - 98
@@ -293,17 +293,17 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,608.8
+     - 1,594.1
    * - Total
-     - 151,326
+     - 148,597
      -
-     - 349.9
+     - 714.7
 
-The worst path is in the sync detector of ``ag_tr``, as in variant S,
-before its retiming. The
-worst path into ``ag_interp`` starts at the NCO step register of ``ag_tr``
-and ends at the NCO phase register, with 874 ps of slack. The ACS loop has
-1,072 ps of slack. ``ag_out``
+The worst path is in the sync detector of ``ag_tr``, from the reference
+time into a registered span of the cross-window rule (714.7 ps of slack).
+The worst path into ``ag_interp`` starts at the NCO step register of
+``ag_tr`` and ends at the NCO phase register, with 762.8 ps. The ACS loop
+has 1,104.8 ps of slack. ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.
