@@ -653,19 +653,15 @@ sequential cell, its build is not started and ``gate-cells-s`` or
 flop models. With the library flops in Verilator, both top-level tests
 failed at their first APB write with ``pslverr``.
 
-Without coverage the C++ of the netlist is 80 MB in variant S and 88 MB
-in variant A. It is compiled without optimization and with three jobs.
+Without coverage the C++ of the netlist is 80 MB in variant S and 90 MB
+in variant A. It is compiled without optimization, with three jobs unless
+``GATE_JOBS`` says otherwise.
 
 Results
 ~~~~~~~
 
-The figures below are from one run on the netlists of an earlier RTL,
-before the sync detector changes of the last two releases, on the shared
-8-core machine with other builds beside it. On the netlists of the present
-RTL, ``make gate`` passed the reset from X in both variants and
-``e2e_directed`` in variant S (6,007 beats and 6,043 DCO words compared
-with the model). The variant A top-level test had not finished its netlist
-build when this release was made.
+The figures below are from one run on the netlists of the present RTL,
+on the shared 8-core machine with a layout and other builds beside it.
 
 .. list-table::
    :header-rows: 1
@@ -673,19 +669,19 @@ build when this release was made.
    * - Check
      - Variant S
      - Variant A
-   * - Synthesis (``make synth-flow-s``, ``make synth-flow-a``, run side by
-       side)
-     - 28 min
-     - 30 min
+   * - Yosys step of synthesis (``make synth``, ``make synth-a``, run one
+       after the other)
+     - 9.5 min
+     - 34.5 min
    * - Reset from X, ID read, DCO_INIT write (``make gate-x-s``,
        ``make gate-x-a``)
-     - pass, 103 s
-     - pass, 141 s
-   * - Verilator build of the netlist and testbench
-     - 604 s (Verilator 375 s, C++ 206 s)
-     - 515 s (Verilator 380 s, C++ 121 s)
+     - pass, 61 s
+     - pass, 65 s
+   * - Verilator build of the netlist and testbench, two jobs
+     - 413 s (Verilator 315 s, C++ 86 s)
+     - 678 s (Verilator 567 s, C++ 97 s)
    * - Top-level test (``make gate-e2e-s``, ``make gate-e2e-a``)
-     - pass in 17 s. 6,007 beats and 6,043 DCO words compared with the
+     - pass in 16 s. 6,007 beats and 6,043 DCO words compared with the
        model, and 6,051 coefficient and 6,043 level sets
-     - pass in 27 s. 3,653 beats and 9,660 DCO words compared with the
+     - pass in 11 s. 3,653 beats and 9,660 DCO words compared with the
        model, 873 beats dropped in 268 gaps under backpressure

@@ -121,7 +121,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.189e-2 against 1.175e-2 (1.01x), no slip in either | `make ber-fixed` |
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.94e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
 | The same at 1.2 Gbit/s | within 1.5x of the twin | 3.77e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
-| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.76e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
+| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.75e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
@@ -132,19 +132,19 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.22% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +382 ps and A +350 ps, both in the sync detector of `ag_tr` (window distance to the reference correction product in S, to the reference time in A); ACS loop +1,111 ps (S) and +1,072 ps (A) | `make synth`, `make synth-a` |
-| Cells | none set | 140,529 in variant S (`ag_eq` 64,335, `ag_vit` 24,929, `ag_tr` 20,049, `ag_regs` 13,398, `ag_lvl` 13,131, `ag_cond` 4,176) and 151,326 in variant A (`ag_vit` 25,655, `ag_tr` 19,235, `ag_interp` 10,661) | `make synth`, `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +633 ps, in the loop filter of `ag_tr` (last step of a fine-event correction into the integrator); A +715 ps, in the sync detector of `ag_tr` (reference time into a registered span of the cross-window rule); ACS loop +1,106 ps (S) and +1,105 ps (A) | `make synth`, `make synth-a` |
+| Cells | none set | 140,515 in variant S (`ag_eq` 64,335, `ag_vit` 23,422, `ag_tr` 21,187, `ag_lvl` 13,678, `ag_regs` 13,219, `ag_cond` 4,163) and 148,597 in variant A (`ag_vit` 22,101, `ag_tr` 20,060, `ag_interp` 9,981) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in these. The other units are not signed off (known issues) | `make pnr UNIT=<unit>` |
-| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the present netlists: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model; every listed control output known after a reset from X in both variants. The variant A top-level test (`va_e2e_800`) on the present netlist did not finish its build within this release; it passed on an earlier netlist | `make gate` |
-| Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.6% of lines, 98.5% of branches over the passing runs, every cover point of the test plan hit, `cp_cross_window_runner` by `lock_cross_window` (one exclusion of a cover point, with its reason) | `make coverage` |
+| Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the present netlists of both variants: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model, and `va_e2e_800` (A) passes, 3,653 beats and 9,660 DCO words compared; every listed control output is known for 512 cycles after a reset from X in both variants | `make gate` |
+| Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.4% of lines, 98.4% of branches over the passing runs, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
 | Interpolator unit test | every cycle against the model | 7 of 7 cases | `make test-interp` |
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
 | Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43), 1 waived (M24) | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 689 s on 8 cores from a clean clone with an empty HOME, with two layouts and `make synth synth-a` beside it (273 s in an earlier run on an idle machine) | `.ci/run` |
-| Wall time of the whole CI run | about 30 minutes | 2,461 s in the same run and on the same loaded machine. Its `make formal` failed there, because the three `formal-vit` tasks reached the 1,200 s wall-clock limit of each task, and `make formal-vit` alone on the same clone then passed (tasks of 237 s, 331 s and 479 s). The other proofs, coverage, mutants and BER runs passed in that run. The CI run of the previous release took 1,722 s | `.ci/run` |
+| Wall time of `make lint test elab` | about 10 minutes | 389 s on 8 cores from a clean clone with an empty HOME, with `make synth-a`, a layout of a unit below 20,000 cells and a one-process model sweep beside it | `.ci/run` |
+| Wall time of the whole CI run | about 30 minutes | 1,559 s in the same run, every step passing (the two listed tests fail as known issues). The CI run of the previous release took 1,888 s | `.ci/run` |
 
 ## Known issues
 
@@ -166,5 +166,4 @@ the build, and the test runner reads this list.
 - `make pnr` has not signed off every unit. `ag_cond`, `ag_out` (both variants), `ag_apb_bridge`, `ag_interp`, `ag_lvl`, `ag_regs`, `ag_eq_line` and `ag_vit` pass every check. `ag_tr_a`, `ag_regs_a` and the other sub-modules of `ag_eq` (`ag_eq_fir`, `ag_eq_grad`, `ag_eq_lms`, since `ag_eq` is above the 40,000 cells of one run) have not been laid out to the end.
 - The timing of `ag_tr` is thin in layout. A run of `make pnr UNIT=ag_tr` on the present RTL reached +10 ps of setup slack at the slow corner after clock tree synthesis (+371 ps after floorplan), on the path from the best distance of the sync window (`tr_bdist_q`) through the fine-event decision to the score block sum (`tr_bsum_q`), which the span growth rule of this release lengthened. The run was stopped in global routing to leave the machine to the CI run, so `ag_tr` has no sign-off figure.
 - The three `formal-vit` tasks took 237 s, 331 s and 479 s alone, and twice reached their wall-clock limit of 1,200 s each when layouts and synthesis ran beside the CI run, which then fails `make formal`.
-- `make gate` on the present netlists passed every part but the variant A top-level test (`va_e2e_800`), whose netlist build had not finished when this release was made. It passed on an earlier netlist.
 - Release 1.0 is not declared, because the layout sign-off above is not complete and the variant A part of `make gate` has not run on the present netlist.
