@@ -379,8 +379,9 @@ The table gives the figures that ``syn/pnr/check.tcl`` printed for each
 unit that went through the whole flow. Cells and area leave out taps and
 fillers and include the buffers, hold cells and clock tree that the flow
 added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a``,
-``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``,
-``ag_eq_fir``, ``ag_eq_line`` and ``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
+``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_eq_fir``,
+``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr`` and ``ag_vit``
+rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
 row comes from the same flow run with the first version of the
 constraints, which times a unit with one clock exactly as the present one
 does, followed by the same check.
@@ -508,6 +509,16 @@ does, followed by the same check.
      - 17,436
      - 0
      - pass
+   * - ``ag_tr``
+     - 20,975
+     - 2,440.2
+     - 335.8
+     - 51.5
+     - 1,423.8
+     - 36.9
+     - 21,085
+     - 0
+     - pass
    * - ``ag_vit``
      - 23,593
      - 3,075.8
@@ -519,17 +530,25 @@ does, followed by the same check.
      - 0
      - pass
 
-``ag_tr_a``, ``ag_regs_a``, ``ag_eq_fir``, ``ag_eq_grad`` and
-``ag_eq_lms`` were not laid out to the end. The layout sign-off that the
-specification asks for therefore stands for nine units. The RTL of every
-laid-out unit is unchanged since its run.
+``ag_tr_a`` and ``ag_regs_a`` were not laid out to the end, so the
+layout sign-off that the specification asks for stands for 13 of the 15
+runs. The RTL of every laid-out unit is unchanged since its run, except
+``ag_regs``, whose access side moved into the new module
+``ag_regs_access`` after its layout. We checked that split with eqy on
+``ag_regs`` before and after, flattened, in both variants, and every one
+of the 3,443 partitions was proved equivalent, so the figures of
+``ag_regs`` stand. The eqy script was not kept in the repository.
 
-A run of ``ag_tr`` on the RTL before the retiming below was stopped in
-global routing. Its worst setup slack at the slow corner was +371 ps after
-floorplan, +25 ps after placement and +10 ps after clock tree synthesis,
-on the path from the best distance of the sync window (``tr_bdist_q``)
-through the fine-event decision to the sum of the score block
-(``tr_bsum_q``).
+A first run of ``ag_tr``, on the RTL before the retiming below, was
+stopped in global routing. Its worst setup slack at the slow corner was
++371 ps after floorplan, +25 ps after placement and +10 ps after clock
+tree synthesis, on the path from the best distance of the sync window
+(``tr_bdist_q``) through the fine-event decision to the sum of the score
+block (``tr_bsum_q``). The second run, on the present RTL, passed. Its
+worst setup slack at the slow corner was +659 ps after floorplan, +375 ps
+after placement, +363 ps after clock tree synthesis and +336 ps after
+routing, on the path from the reference time of ``ag_tr_sync`` into a
+registered span of the cross-window rule in ``ag_tr_window``.
 
 Retiming of the sync detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -605,8 +624,10 @@ those of ``synth_stat.txt``.
 
 After the retiming the next path of variant S is the second-order event
 step of ``ag_tr_loop`` (``tr_q0_q`` to ``tr_q1_q``, a square), with
-713.22 ps of slack. Placement, clock tree synthesis and routing have not
-been run on the retimed RTL.
+713.22 ps of slack. These figures precede the rule that a window never
+accepts a best pair marked by ``bnext`` (design review R51), which adds
+one term to the window decision. The full layout of ``ag_tr`` on the
+present RTL is given above (Results).
 
 Gate-level simulation
 ---------------------
