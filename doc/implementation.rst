@@ -380,8 +380,8 @@ unit that went through the whole flow. Cells and area leave out taps and
 fillers and include the buffers, hold cells and clock tree that the flow
 added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a``,
 ``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_eq_fir``,
-``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr`` and ``ag_vit``
-rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
+``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a`` and
+``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
 row comes from the same flow run with the first version of the
 constraints, which times a unit with one clock exactly as the present one
 does, followed by the same check.
@@ -519,6 +519,16 @@ does, followed by the same check.
      - 21,085
      - 0
      - pass
+   * - ``ag_tr_a``
+     - 20,419
+     - 2,395.2
+     - 312.7
+     - 48.5
+     - 1,405.4
+     - 35.2
+     - 20,515
+     - 0
+     - pass
    * - ``ag_vit``
      - 23,593
      - 3,075.8
@@ -530,9 +540,8 @@ does, followed by the same check.
      - 0
      - pass
 
-``ag_tr_a`` and ``ag_regs_a`` were not laid out to the end, so the
-layout sign-off that the specification asks for stands for 13 of the 15
-runs. The RTL of every laid-out unit is unchanged since its run, except
+``ag_regs_a`` was not laid out to the end, so the layout sign-off that
+the specification asks for stands for 14 of the 15 runs. The RTL of every laid-out unit is unchanged since its run, except
 ``ag_regs``, whose access side moved into the new module
 ``ag_regs_access`` after its layout. We checked that split with eqy on
 ``ag_regs`` before and after, flattened, in both variants, and every one
@@ -548,7 +557,9 @@ block (``tr_bsum_q``). The second run, on the present RTL, passed. Its
 worst setup slack at the slow corner was +659 ps after floorplan, +375 ps
 after placement, +363 ps after clock tree synthesis and +336 ps after
 routing, on the path from the reference time of ``ag_tr_sync`` into a
-registered span of the cross-window rule in ``ag_tr_window``.
+registered span of the cross-window rule in ``ag_tr_window``. The first
+run of ``ag_tr_a`` passed on the same path, with +725 ps after floorplan
+and +313 ps after routing.
 
 Retiming of the sync detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
