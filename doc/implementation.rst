@@ -558,8 +558,8 @@ worst setup slack at the slow corner was +659 ps after floorplan, +375 ps
 after placement, +363 ps after clock tree synthesis and +336 ps after
 routing, on the path from the reference time of ``ag_tr_sync`` into a
 registered span of the cross-window rule in ``ag_tr_window``. The first
-run of ``ag_tr_a`` passed on the same path, with +725 ps after floorplan
-and +313 ps after routing.
+run of ``ag_tr_a`` passed with +725 ps after floorplan and +313 ps after
+routing, on the path from the reference time into another of those spans.
 
 Retiming of the sync detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
