@@ -380,8 +380,8 @@ unit that went through the whole flow. Cells and area leave out taps and
 fillers and include the buffers, hold cells and clock tree that the flow
 added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a``,
 ``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_eq_fir``,
-``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a`` and
-``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
+``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a``,
+``ag_regs_a`` and ``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
 row comes from the same flow run with the first version of the
 constraints, which times a unit with one clock exactly as the present one
 does, followed by the same check.
@@ -529,6 +529,16 @@ does, followed by the same check.
      - 20,515
      - 0
      - pass
+   * - ``ag_regs_a``
+     - 15,572
+     - 2,047.4
+     - 930.8
+     - 43.4
+     - 1,434.1
+     - 30.7
+     - 15,829
+     - 0
+     - pass
    * - ``ag_vit``
      - 23,593
      - 3,075.8
@@ -540,8 +550,8 @@ does, followed by the same check.
      - 0
      - pass
 
-``ag_regs_a`` was not laid out to the end, so the layout sign-off that
-the specification asks for stands for 14 of the 15 runs. The RTL of every laid-out unit is unchanged since its run, except
+Every one of the 15 runs has passed, so the layout sign-off that the
+specification asks for stands for the whole design, unit by unit. The RTL of every laid-out unit is unchanged since its run, except
 ``ag_regs``, whose access side moved into the new module
 ``ag_regs_access`` after its layout. We checked that split with eqy on
 ``ag_regs`` before and after, flattened, in both variants, and every one
