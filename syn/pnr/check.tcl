@@ -117,15 +117,42 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# RECOVERY AND REMOVAL
+# Every asynchronous clear behind a synchronized reset port is timed, so a
+# unit with reset flops and no timed recovery path fails.
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    set text none
+    if { [llength $async_pins] } {
+      set path [lindex [find_timing_paths -path_delay $min_max -corner $corner -to $async_pins] 0]
+      if { $path eq "" } {
+        fail "no timed $check path at $corner"
+      } else {
+        set value [get_property $path slack]
+        set text [format %.1f $value]
+        if { $value < 0.0 } {
+          fail "negative $check slack at $corner: $text ps"
+          report_checks -corner $corner -path_delay $min_max -to $async_pins \
+            -format full_clock_expanded
+        }
+      }
+    }
+    dict set slack $corner $check $text
+  }
+}
+
 # FIGURES
 set line [format "%-14s %7d %10.1f" $unit $cells $area]
 foreach corner $::env(CORNERS) {
-  append line [format " %9s %9s" [dict get $slack $corner setup] [dict get $slack $corner hold]]
+  append line [format " %9s %9s %9s %9s" [dict get $slack $corner setup] [dict get $slack $corner hold] \
+    [dict get $slack $corner recovery] [dict get $slack $corner removal]]
 }
 append line [format " %7d %4d %5d" $routed $unrouted $drc]
 set header [format "%-14s %7s %10s" unit cells area_um2]
 foreach corner $::env(CORNERS) {
-  append header [format " %9s %9s" setup_$corner hold_$corner]
+  append header [format " %9s %9s %9s %9s" setup_$corner hold_$corner recov_$corner \
+    remov_$corner]
 }
 append header [format " %7s %4s %5s" routed open drc]
 set channel [open $figures_file w]

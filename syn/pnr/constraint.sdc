@@ -21,10 +21,16 @@ if { [llength $clocks] == 2 } {
 }
 
 # RESETS
-# Resets assert asynchronously and are released through ag_rst_sync.
-set reset_ports [get_ports -quiet {rst_n presetn}]
-if { [llength $reset_ports] } {
-  set_false_path -from $reset_ports
+# A unit's rst_n and presetn come from the reset synchronizers of the top,
+# released on clk and pclk, so their release is timed like any other input
+# and the flops behind them get recovery and removal checks. Only the bridge
+# sees the raw core reset, which clears its capture flop asynchronously to
+# pclk and has no clock to be timed against.
+set core_resets [get_ports -quiet rst_n]
+set apb_resets [get_ports -quiet presetn]
+if { [llength $core_resets] && [lsearch -exact $clocks clk] < 0 } {
+  set_false_path -from $core_resets
+  set core_resets {}
 }
 
 # PORTS
@@ -70,5 +76,13 @@ foreach domain $clocks {
   if { [llength $outputs] } {
     set_output_delay -max [expr {$period * 0.20}] -clock $domain $outputs
     set_output_delay -min [expr {$period * 0.05}] -clock $domain $outputs
+  }
+}
+
+# RESET RELEASE
+foreach {domain period resets} [list clk $clk_period $core_resets pclk $pclk_period $apb_resets] {
+  if { [llength $resets] } {
+    set_input_delay -max [expr {$period * 0.20}] -clock $domain $resets
+    set_input_delay -min [expr {$period * 0.05}] -clock $domain $resets
   }
 }
