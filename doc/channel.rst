@@ -286,9 +286,12 @@ above with that t_j. The channel start, the table, the interpolation, the
 noise index j and the word layout on ``adc_data`` are those of variant S,
 so word m is driven just after edge m + 1 and captured at edge m + 2. We
 use this for every channel rate from 0.8 to 1.55 Gbit/s and offsets of
-±4%, where the bit period ranges from 620,347 to 1,302,083 fs. The noise
-file is sized for the DCO at its top code and therefore covers the fixed
-rate with room to spare.
+±4%. At 1.55 Gbit/s a channel 4% fast would need a spacing below the 1.0
+clamp, so there the +4% offset is applied through NCO_INIT, which starts
+the NCO 4% slow on a nominal channel. The bit period therefore ranges from
+645,161 to 1,302,083 fs, and down to 638,774 fs after the +1% frequency
+step of ``va_slip`` at 1.55 Gbit/s. The noise file is sized for the DCO at
+its top code and therefore covers the fixed rate with room to spare.
 
 ``frontend.fixed_rate_words(channel, count)`` returns the words of cycles
 0 to count - 1, and ``frontend.FixedFrontEnd`` hands them out edge by edge

@@ -252,7 +252,8 @@ The channel cannot stop, so ``ag_out`` drops beats that do not fit.
   ``m_axis_tvalid`` without a handshake.
 
 The run-length rule (no NRZI ``11`` inside a beat or across two beats)
-holds between consecutive presented beats unless the later one has GAP set.
+holds between consecutive presented beats of one run unless the later one
+has GAP set.
 
 DCO model (variant S)
 ---------------------
@@ -673,7 +674,7 @@ Where requests meet:
 
 The core performs two accesses that come through the bridge at least
 seven ``clk`` edges apart, because each one needs the full request and
-acknowledge round trip. In variant S a snapshot completes four edges after
+acknowledge round trip. In variant S a snapshot completes five edges after
 the edge of its TAKE. A TAKE while BUSY, a disable while BUSY and a
 snapshot of the marked word of a commit (which needs the TAKE four edges
 after the COMMIT) therefore cannot arise through APB in variant S. The

@@ -158,7 +158,8 @@
 #define AG_SNAP_LEVEL_MASK     0x000000FFu
 #define AG_SNAP_DCO_WORD_MASK  0x00003FFFu /* variant S */
 #define AG_SNAP_DCO_NCO_MASK   0x0000FFFFu /* variant A */
-#define AG_SNAP_INTEG_MASK     0x3FFFFFFFu /* 16 fraction bits below a DCO code */
+#define AG_SNAP_INTEG_DCO_MASK 0x3FFFFFFFu /* variant S, 16 fraction bits below a DCO code */
+#define AG_SNAP_INTEG_NCO_MASK 0xFFFFFFFFu /* variant A, step in units of 2^-30 ADC samples */
 #define AG_SNAP_LOCK_FREQ_LOCK_SHIFT  0u
 #define AG_SNAP_LOCK_FREQ_LOCK_MASK   0x00000001u
 #define AG_SNAP_LOCK_PHASE_LOCK_SHIFT 1u

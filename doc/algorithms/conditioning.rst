@@ -28,9 +28,9 @@ The unit captures ``adc_data`` at every rising edge of ``clk`` at which
   captured at that edge carries the commit marker.
 - The unit sees a cleared ``regs_enable`` only after the edge that clears
   it, so ``cond_take`` is also high in the cycle before that edge. The word
-  captured there is discarded one edge later and never leaves the unit.
-  It is not a word of the run (section "Runs" of the interface
-  specification), so ``ag_regs`` must not count it or mark it.
+  captured there is the last word of the run (section "Runs" of the
+  interface specification), and ``ag_regs`` counts it. The unit discards
+  it one edge later, so it never leaves ``ag_cond``.
 
 DC offset removal
 -----------------

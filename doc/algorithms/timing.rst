@@ -1814,9 +1814,9 @@ the channel model had the step. A +1% step makes the tracking loop slip about 19
      - 8,556
      - 9,148
 
-After a +1% step phase lock falls within 7,728 bits (four frames) of the
-step, one frame more for each sync lost after it. The first sync after the
-step comes within a frame, the spans of the slipping loop lie far outside
+After a step of +1% or -1% phase lock falls within 7,728 bits (four
+frames) of the step, one frame more for each sync lost after it. The first
+sync after the step comes within a frame, the spans of the slipping loop lie far outside
 PHASE_TOL, and the third of them reports the slip. A +3% step moves the
 syncs out of the window within three frames, and phase lock then falls
 with frequency lock, within 9,148 bits in the runs. Every run relocked. In

@@ -50,6 +50,16 @@ for _bit, _name in enumerate(C.COUNTERS):
 for _name, _bit in INTERRUPTS.items():
     FIELDS["INT_" + _name] = _bit
 
+# Snapshot fields whose width depends on the variant. The loop integrator
+# holds 16 fraction bits below the DCO code or NCO step.
+RATE_BITS = {variant: Registers(variant).rate_bits for variant in (C.VARIANT_S, C.VARIANT_A)}
+VARIANT_MASKS = {
+    "SNAP_DCO_WORD": RATE_BITS[C.VARIANT_S],
+    "SNAP_DCO_NCO": RATE_BITS[C.VARIANT_A],
+    "SNAP_INTEG_DCO": RATE_BITS[C.VARIANT_S] + 16,
+    "SNAP_INTEG_NCO": RATE_BITS[C.VARIANT_A] + 16,
+}
+
 
 def header_values(tmp_path):
     lines = ['#include <stdio.h>', '#include "ag_prml_regs.h"', "int main(void) {"]
@@ -63,6 +73,8 @@ def header_values(tmp_path):
     for name in FIELDS:
         lines.append(f'  printf("{name}_SHIFT %u\\n", (unsigned)AG_{name}_SHIFT);')
     lines.append('  printf("INT_ALL_MASK %u\\n", (unsigned)AG_INT_ALL_MASK);')
+    for name in VARIANT_MASKS:
+        lines.append(f'  printf("{name}_MASK %u\\n", (unsigned)AG_{name}_MASK);')
     lines.append("  return 0;\n}")
     source = tmp_path / "dump.c"
     source.write_text("\n".join(lines))
@@ -90,3 +102,5 @@ def test_header_matches_register_map(tmp_path):
     for name, bit in FIELDS.items():
         assert values[f"{name}_SHIFT"] == bit, name
     assert values["INT_ALL_MASK"] == (1 << C.NIRQ) - 1
+    for name, width in VARIANT_MASKS.items():
+        assert values[f"{name}_MASK"] == (1 << width) - 1, name
