@@ -618,6 +618,9 @@ SNAP_CTRL.TAKE written while SNAP_STATUS.BUSY is high returns
 ``pslverr`` and has no effect. As with COMMIT, this holds for every write
 to SNAP_CTRL while BUSY is high, whatever its data and strobes.
 
+An access is judged on the register state before the edge that performs
+it, and a read returns the values from before that edge.
+
 Commit
 ------
 
@@ -754,6 +757,10 @@ Crossing rules
   request rose, and the core may be performing that request, so the
   bridge ignores it.
 
+The core performs an access at one ``clk`` edge between the rise of its
+request and ``pready``. Its order against data-path events in that time is
+free.
+
 Interrupts
 ----------
 
@@ -811,9 +818,13 @@ the sync tracker of the timing recovery notes misses while frequency
 locked (the flywheel case). CNT_LOCK_LOSS counts LOCK_LOSS events.
 Counters are 32 bits, saturate at 0xFFFFFFFF, keep their value across runs
 and clear on their CNT_CLEAR bit or ``rst_n``. A write loads a counter, so
-software can preset one. Each counter steps at the same edge as the
-matching interrupt bit, and CNT_SYNC_MISS at the edge after the word whose
-sync was missed leaves the timing loop's sync tracker.
+software can preset one. A counter with a matching interrupt bit steps at
+the same edge as that bit. CNT_REPAIR steps at the edge that ends the cycle
+in which ``ag_vit`` presents the repaired bundle, which in variant S is the
+edge that presents the beat of that word. This also holds for the bundle
+presented in the cycle after the clearing edge, whose beat is discarded.
+In variant S, CNT_SYNC_MISS steps eight edges after the edge that captured
+the word that closes the tracking window of the missed sync.
 
 Lock state
 ----------
@@ -835,7 +846,9 @@ the equalized sample less the ideal PR target level of its decided
 pattern, unquantized. Words with the defect flag are skipped. The block
 adds *E(m)* of 2\ :sup:`LOG2` consecutive non-defect words of a run, in
 word order and starting with the first of the run, and then loads the sum
-into QUAL_SUM (saturating), steps QUAL_COUNT and sets INT_STATUS.QUAL.
+into QUAL_SUM (saturating), steps QUAL_COUNT and sets INT_STATUS.QUAL, all
+at one edge. In variant S that edge comes 31 edges after the edge that
+captured the last word of the window.
 The next window starts with the next such word. QUAL_COUNT clears when a
 run starts, and a partial window at the end of a run is discarded.
 QUAL_SUM keeps its value across runs until the next window completes.

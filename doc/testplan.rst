@@ -744,9 +744,10 @@ Decisions
   and an increment, a capture and a write) is made certain by stepping
   the counter at every edge, but which edge it was cannot be seen at the
   ports, so such a case is checked against the bounds of both windows.
-- The interface does not fix the edge that loads QUAL_SUM after the error
-  stage. The model loads it at edge t(m) + 28 for the last word *m* of a
-  window, and the tests accept a quality result within six edges of it.
+- The model loads QUAL_SUM at edge t(m) + 28 for the last word *m* of a
+  window, three edges before the edge that the interface specification
+  gives (Quality measure), and the tests accept a quality result within six
+  edges of the model's.
 - A snapshot of the marked word of a commit, a TAKE while BUSY and a
   disable while BUSY need two accesses performed closer than the seven
   ``clk`` edges that the handshake leaves between them, so they cannot

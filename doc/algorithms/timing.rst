@@ -428,10 +428,11 @@ candidate of the first combination that follows is a confirmed sync: ``refok
 timing apply with that ``span`` and the candidate as the winner. So
 ``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
 ``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
-correction as for a tracking window. Then ``prev = 0``.
+correction as for a tracking window.
 
 A search window that closes without a reference sets ``prev = 1`` and
 stores its own candidates, so the rule always looks one window back. A
+search window that takes a reference by any rule sets ``prev = 0``. A
 defect word while ``refok = 0`` sets ``prev = 0``, the closing word
 included, because the next window then starts later. The close itself
 uses the window as it stands. Empty candidates are never wide.
@@ -524,8 +525,9 @@ tracking window.
    accepted it becomes the reference: ``refok = 1``, ``second = 0``,
    ``tsync = bdist - 15456``. Otherwise, if the window holds two syncs,
    the later of the two pairs becomes the reference in the same way, with
-   ``tsync = min(bdist, rdist) - 15456``. The window resets, and ``prev``
-   is set as the cross-window rule states. Nothing else changes.
+   ``tsync = min(bdist, rdist) - 15456``. The window resets, ``swords =
+   0``, and ``prev`` is set as the cross-window rule states. Nothing else
+   changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -599,8 +601,8 @@ tracking window.
    While the window is open (``t <= W + 128``) ``tsync = t``.
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
    ``miss = 0``, ``refok = 0``. This is the loss of frequency lock.
-4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 2,
-   or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
+4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 1
+   or 2, or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
    "Phase score"). If ``plock = 0`` then ``held = 0``, ``strike = 0``,
    ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then
    ``second = 0``, ``last_span = 0`` and ``frames = 1``.

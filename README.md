@@ -122,11 +122,11 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.94e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
 | The same at 1.2 Gbit/s | within 1.5x of the twin | 3.77e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
 | The same at 0.8 Gbit/s | within 1.5x of the twin | 9.75e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
-| Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
+| Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
 | The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
-| The same with extreme asymmetry, and after a 2,000-bit blank | every run | every run in both variants, though in S the first lock of seed 1903 at +4%, before the blank, comes at bit 9,755 (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
+| The same with extreme asymmetry, and after a 2,000-bit blank (counted from its end) | every run | every run in both variants, though in S the first lock of seed 1903 at +4%, before the blank, comes at bit 9,755 (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 20 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | The same from a start point at which the cross-window rule takes the runner-up of the second search window, 1.6 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 5,006 | `make test-lock_cross_window` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step for either sign (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
