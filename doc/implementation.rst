@@ -341,7 +341,9 @@ extracted parasitics and fails the unit on any of these:
 - a router DRC violation;
 - a signal net without routing;
 - no clock, or no timed setup or hold path, at either corner;
-- negative setup or hold slack at either corner.
+- negative setup or hold slack at either corner;
+- no timed recovery or removal path at either corner in a unit with
+  asynchronous clears, or negative recovery or removal slack.
 
 It prints one line of figures per unit and writes it to
 ``reports/asap7/<unit>/base/pnr_figures.txt``. Slack covers every timed
@@ -357,8 +359,12 @@ of 20% and a minimum of 5% of its clock period, and every output the same
 as its output delay. A unit with both clocks times the APB ports on
 ``pclk`` and all others on ``clk``. A unit with one clock times every port
 on it, which puts the handshake side of ``ag_apb_bridge`` on ``pclk``.
-Paths from ``rst_n`` and ``presetn`` are false paths, because both resets
-assert asynchronously and are released through ``ag_rst_sync``.
+The ``rst_n`` and ``presetn`` ports of a unit are the outputs of the reset
+synchronizers of the top, which release on ``clk`` and ``pclk``. They are
+timed as inputs of their own clock with the same delays as the other
+ports, so the flow buffers the reset tree and every asynchronous clear gets
+recovery and removal checks. The raw ``rst_n`` of ``ag_apb_bridge``, which
+clears its capture flop asynchronously to ``pclk``, is the one false path.
 
 Units
 ~~~~~
