@@ -248,7 +248,9 @@ Every run starts the design's registers from random values
        registers. Under traffic, with the loops off and then adapting,
        every field of each copy against the model at SNAP_WORD, SNAP_WORD
        inside the window of its TAKE, SEQ stepping once per snapshot and
-       stable across the reads of a copy, one copy taken in a blank burst. A counter written just before
+       stable across the reads of a copy, one copy taken in a blank burst.
+       In variant S ``irq``, enabled for SNAP alone, must rise exactly five
+       edges after the edge of the TAKE, which SNAP_WORD gives. A counter written just before
        a TAKE, a TAKE just after a COMMIT (its word follows the marked
        word and the copy holds the committed coefficients), two TAKEs back
        to back (the second completes with its own copy) and a TAKE followed
@@ -381,7 +383,7 @@ Where two outcomes are both legal, either one is enough.
        ``snapshot_after_counter_write``, ``irq_bit_8``
      - ``status_snapshot``
    * - ``snapshot_after_commit_word``, ``take_after_busy``,
-       ``snapshot_done_before_disable``
+       ``snapshot_done_before_disable``, ``snapshot_edge_timed``
      - ``status_snapshot``
    * - ``quality_sum_compared``, ``quality_over_defect``, ``irq_bit_7``
      - ``status_quality``
@@ -539,7 +541,8 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        does not drop at every edge. The tests reach the cover points of
        their variant S versions except ``irq_bit_3``, ``irq_bit_6``,
        ``clear_during_increments`` and ``write_during_increments`` of that
-       run.
+       run, and ``snapshot_edge_timed``, because the specification states
+       the completion edge of a snapshot for variant S only.
    * - ``ber-a``
      - Parallel jobs at 1.55 Gbit/s and 20 dB (``BER_A_RATE``), each a
        preamble of 32 frames and then its share of a million counted bits,
@@ -744,10 +747,19 @@ Decisions
   and an increment, a capture and a write) is made certain by stepping
   the counter at every edge, but which edge it was cannot be seen at the
   ports, so such a case is checked against the bounds of both windows.
-- The model loads QUAL_SUM at edge t(m) + 28 for the last word *m* of a
-  window, three edges before the edge that the interface specification
-  gives (Quality measure), and the tests accept a quality result within six
-  edges of the model's.
+- In variant S the model loads QUAL_SUM at edge t(m) + 31 for the last
+  word *m* of a window and completes a snapshot five edges after its TAKE,
+  and the tests check both at that edge. Variant A has no stated edge for
+  either. There the model keeps the delays of variant S, counted from the
+  capture of word m + 12 for the quality window and of the snapshot word
+  for the snapshot, and a quality result is accepted within six edges of
+  the model's.
+- The model ends a run at the edge after the clearing edge. A repair of
+  the bundle that ``ag_vit`` presents in the cycle after the clearing
+  edge is counted there, and in variant S so are a sync miss and a
+  quality load due at that edge. Its register values form the last row of
+  the trace, and in variant S the quality registers are compared with
+  that row after the run.
 - A snapshot of the marked word of a commit, a TAKE while BUSY and a
   disable while BUSY need two accesses performed closer than the seven
   ``clk`` edges that the handshake leaves between them, so they cannot

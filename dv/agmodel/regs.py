@@ -313,6 +313,13 @@ class Registers:
 
     def stop_run(self):
         """Clearing edge. The edges after it still compare the flags once."""
+        self.end_run()
+        self.status_edge(0, 0, 0)
+        self.status_edge(0, 0, 0)
+
+    def end_run(self):
+        """Clearing edge alone: a pending commit completes and a snapshot is
+        abandoned."""
         self.enable = 0
         self.marker_request = 0
         if self.pending:
@@ -320,8 +327,6 @@ class Registers:
             self.int_status |= 1 << C.IRQ_COMMIT
         self.snap_busy = 0
         self.snap_request = 0
-        self.status_edge(0, 0, 0)
-        self.status_edge(0, 0, 0)
 
     def commit(self, mask):
         """COMMIT write. Returns True when a marker is requested."""

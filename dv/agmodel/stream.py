@@ -29,14 +29,19 @@ StreamModel(config)
 write(address, value, strobe=15), read(address)
     Mirror of one completed APB access, in its order with respect to the
     captured words. Returns pslverr (write) or (prdata, pslverr) (read).
-    CTRL, COMMIT and CNT_CLEAR act on the model as on the block. A COMMIT
-    written while enabled marks the next pushed word unless commit() names
-    another word first.
-commit(mask, word=None, groups=None)
+    CTRL, COMMIT and CNT_CLEAR act on the model as on the block. An access
+    other than to CTRL is performed at the access edge, the edge after the
+    last pushed one. It is judged on the registers as they read between
+    the two, and a read returns them. A counter write there is followed by
+    that edge's increment, and a COMMIT marks the word captured at the
+    edge after it (in variant A the first channel word captured later).
+commit(mask, word=None, groups=None, after_edge=None)
     COMMIT with its mask. groups may give the committed values directly
     as {"coef": [11 ints], "level": [16 ints], "loop_gain": int, "adapt":
     int}, otherwise the mirrored shadow bank is used. While enabled, word
-    is the index of the marked word (COMMIT_WORD, or the beat with COMMIT).
+    is the index of the marked word (COMMIT_WORD, or the beat with COMMIT),
+    by default the next pushed word. In variant A after_edge marks instead
+    the first channel word captured after that run edge.
 start_run(), stop_run()
     CTRL.ENABLE set and cleared. Push the word captured at the clearing
     edge before stop_run(). The last beat of the run is then the beat of
@@ -149,28 +154,31 @@ In variant A the register-visible state after a call is that after the
 last pushed edge. An event of the channel word that ag_cond captured at
 run edge C is seen at edge C + 3 (STATUS.DEFECT), C + 7 (lock flags),
 C + 8 (clamp flags and CNT_SYNC_MISS), and a repair at the edge at which
-its beat arrives at ag_out. Interrupts, LOCK_WORDS, CNT_DEFECT and
+its beat arrives at ag_out, also when that is the edge after the clearing
+edge and the beat is discarded. Interrupts, LOCK_WORDS, CNT_DEFECT and
 CNT_LOCK_LOSS follow their flag one edge later, as in variant S.
 QUAL_SUM loads OFFSET_QUAL_A edges after the capture of word m + 12 for the
-last word m of a window. A SNAP_CTRL write is performed at the last pushed
-edge w, its word is the first whose capture edge C has C + 3 >= w, and it
-completes at edge C + 7. state_at(edge) takes run edges (edge 1 captures
+last word m of a window. A SNAP_CTRL write after the last pushed edge w
+is performed at edge w + 1, its word is the first whose capture edge C
+has C + 3 >= w + 1, and it completes at edge C + 8. state_at(edge) takes run edges (edge 1 captures
 ADC word 0), and snapshot_at(word) channel words.
 
 The register-visible state after a call is the state at the edge that
 captured the last pushed word: an event of word n that happens at edge
 t(n) + o is counted once word n + o has been pushed (o = 3 for STATUS.DEFECT,
 7 for the lock flags, 8 for the clamp flags and CNT_SYNC_MISS, 26 for
-repairs and commit completion, 28 for the quality window). The interrupts
+repairs and commit completion, 31 for the quality window). The interrupts
 of the defect and lock flags, CNT_DEFECT, CNT_LOCK_LOSS and LOCK_WORDS
-follow their flag one edge later. Events due after the edge that follows
-the clearing edge are discarded, and the defect and lock flags fall at
-stop_run(). CNT_DROP counts only the drops of output_cycles() and
+follow their flag one edge later. stop_run() adds the edge that follows
+the clearing edge, with its repair, sync miss and quality events and its
+trace row, and the defect and lock flags fall there. Later events are
+discarded. CNT_DROP counts only the drops of output_cycles() and
 present_sequence().
 
-A SNAP_CTRL write while enabled is performed at the edge of the last pushed
-word w, so its word is w - 3 (the word at the equalizer input in the cycle
-after w), and it completes once word w + 4 has been pushed. Queries by edge
+A SNAP_CTRL write while enabled after the last pushed word w is performed
+at edge w + 1, so its word is w - 2 (the word at the equalizer input in
+the cycle after w + 1), and it completes once word w + 6 has been pushed.
+Queries by edge
 number, edge e capturing word e of the run:
 
 state_at(edge)
@@ -213,16 +221,17 @@ NOLOCK_WORD = C.LAT_S - 1 - OFFSET_LOCK
 # Counters step one edge after the flag that they count.
 OFFSET_SYNC_MISS = OFFSET_LOCK + 1
 OFFSET_REPAIR = C.LAT_S
-# The notes place the error stage of word m at edge t(m) + 26 and leave the
-# edge that loads QUAL_SUM to the design. The model loads it two edges later.
-OFFSET_QUAL = C.LAT_S + 2
+# QUAL_SUM loads 31 edges after the capture of the last word of a window,
+# five edges after that word's error stage at t(m) + 26.
+OFFSET_QUAL = C.LAT_S + 5
 # A snapshot copies the registers of the cycle in which its word is at the
-# equalizer input and completes once the word has left the equalizer.
+# equalizer input. The TAKE is performed at the edge that brings word n to
+# that input, and the copy completes five edges later.
 OFFSET_SNAP = C.LAT_COND
-SNAP_DONE = C.LAT_COND + C.LAT_EQ
-# Variant A: from the capture of word m + DECISION_LAG, as OFFSET_QUAL is
-# from the capture of word m in variant S
-OFFSET_QUAL_A = EDGE_BEAT_A + 2
+SNAP_DONE = OFFSET_SNAP + 5
+# Variant A has no stated quality edge. The model counts from the capture of
+# word m + DECISION_LAG with the delay that variant S has from word m.
+OFFSET_QUAL_A = EDGE_BEAT_A + OFFSET_QUAL - OFFSET_BEAT
 TRACE_EDGES = 1 << 16
 # Per-edge register values kept for queries, in this order
 TRACE_FIELDS = C.COUNTERS + ("LOCK_WORDS", "QUAL_SUM", "QUAL_COUNT", "STATUS", "DCO", "INTEG", "EVENTS")
@@ -284,26 +293,22 @@ class StreamModel:
                 return 0
             return 0
         if name == "COMMIT" and self.regs.core_ready and not self.regs.pending:
-            if strobe & 1:
-                self.commit(value & 0xF)
+            if strobe & 1 and self.variant == C.VARIANT_A:
+                self.commit(value & 0xF, after_edge=self.interp.edge_count + 1 if self.interp else 0)
+            elif strobe & 1:
+                self.commit(value & 0xF, word=self.words + 1)
             return 0
         error = self.regs.write(address, value, strobe)
-        if not error and self.trace and name in C.COUNTERS + ("CNT_CLEAR",):
-            # The write is performed at the last traced edge.
-            row = list(self.trace[-1])
-            row[: len(C.COUNTERS)] = [self.regs.counters[key] for key in C.COUNTERS]
-            self.trace[-1] = tuple(row)
         if name == "SNAP_CTRL" and not error and self.regs.snap_request:
             self.regs.snap_request = 0
             if self.variant == C.VARIANT_A:
-                # Performed at the last pushed edge. The word is the first
-                # to reach the equalizer input from that edge on, which
-                # ag_cond may not have captured yet.
-                self.snap_edge = self.interp.edge_count
+                # The word is the first to reach the equalizer input from
+                # the access edge on, which ag_cond may not have captured yet.
+                self.snap_edge = self.interp.edge_count + 1
             else:
-                # Performed at the edge of the last pushed word, where the
-                # word captured three edges earlier reaches the equalizer input.
-                self.snap_word = max(self.words - 1 - OFFSET_SNAP, 0)
+                # The word captured three edges before the access edge
+                # reaches the equalizer input at that edge.
+                self.snap_word = max(self.words - OFFSET_SNAP, 0)
         return error
 
     # RUN CONTROL
@@ -333,6 +338,7 @@ class StreamModel:
             "marker": np.zeros(0, dtype=np.uint8),
         }
         self.markers = {}
+        self.marker_edge = None  # variant A, COMMIT edge and mask
         self.marked_words = []
         self.edges = 0
         self.repairs = []
@@ -389,18 +395,64 @@ class StreamModel:
 
     def stop_run(self):
         """CTRL.ENABLE cleared, after the word of the clearing edge was pushed."""
-        # The miss of word E - 7 is counted at the edge after the clearing edge E.
-        late = self.edges - OFFSET_SYNC_MISS
-        if self.variant == C.VARIANT_A:
-            late = -1
-        if self.regs.enable and late >= 0 and self._history("sync_miss", late, late + 1).any():
-            self.regs.count("CNT_SYNC_MISS")
-        self.regs.stop_run()
+        regs = self.regs
+        if not regs.enable:
+            regs.stop_run()
+        elif self.variant == C.VARIANT_A:
+            regs.end_run()
+            self._last_edge_a()
+            regs.status_edge(0, 0, 0)
+            regs.status_edge(0, 0, 0)
+        else:
+            regs.end_run()
+            self._last_edge()
+            regs.status_edge(0, 0, 0)
         self.snap_word = None
         self.snap_edge = None
         self.policy.disable()
 
-    def commit(self, mask, word=None, groups=None):
+    def _last_edge(self):
+        """Edge E + 1 after the clearing edge E, variant S. The stages that
+        were loaded at E still step their counters and the quality window,
+        and the edge gets its own trace row."""
+        regs = self.regs
+        edge = self.edges
+        before = regs.int_status
+        regs.int_status = 0
+
+        word = edge - OFFSET_SYNC_MISS
+        if word >= self.history_base and self._history("sync_miss", word, word + 1).any():
+            regs.count("CNT_SYNC_MISS")
+        word = edge - OFFSET_REPAIR
+        if 0 <= word < len(self.repairs) and self.repairs[word]:
+            regs.count("CNT_REPAIR")
+        word = edge - OFFSET_QUAL
+        if 0 <= word < self.back_end.decided and not self.back_end.word_defect(word, word + 1)[0]:
+            regs.quality_word(self.back_end.error_power(word, word + 1)[0])
+
+        regs.status_edge(0, 0, 0)
+        dco_init = regs.static["DCO_INIT"]
+        self.trace.append(
+            tuple(regs.counters[name] for name in C.COUNTERS)
+            + (regs.lock_words, regs.qual_sum, regs.qual_count, 0, dco_init, dco_init << 16,
+               regs.int_status)
+        )
+        regs.int_status |= before
+        self.edges = edge + 1
+
+    def _last_edge_a(self):
+        """Variant A: a repaired bundle that ag_vit presents in the cycle
+        after the clearing edge is counted, although its beat is discarded."""
+        available = self.bundles["word"]
+        if available.size == 0:
+            return
+        lagged = available + DECISION_LAG
+        known = lagged < self.word_edge.size
+        arrival = self.word_edge[lagged[known]] + EDGE_BEAT_A
+        late = (arrival == self.interp.edge_count + 1) & (self.bundles["repair"][known] > 0)
+        self.regs.count("CNT_REPAIR", int(late.sum()))
+
+    def commit(self, mask, word=None, groups=None, after_edge=None):
         """COMMIT with its mask, see the module notes."""
         mask &= 0xF
         if groups is not None:
@@ -414,6 +466,9 @@ class StreamModel:
         self.cond.load_committed(committed["loop_gain"])
         self.timing.load_committed(committed["loop_gain"])
         self.back_end.load_committed(committed)
+        if after_edge is not None:
+            self.marker_edge = (after_edge, mask)
+            return
         target = self.words if word is None else int(word)
         if target < self.words:
             raise ValueError("marked word %d already pushed" % target)
@@ -526,6 +581,9 @@ class StreamModel:
         n = self.words
         marker = 0
         mask = 0
+        if self.marker_edge is not None and edge > self.marker_edge[0]:
+            self.markers[n] = self.marker_edge[1]
+            self.marker_edge = None
         if n in self.markers:
             marker = 1
             mask = self.markers.pop(n)

@@ -17,8 +17,8 @@ virtual class ag_test_status extends ag_test;
   localparam logic [31:0] AllIrqs = (32'h1 << AG_NIRQ) - 1;
   localparam logic [31:0] ModelIrqs = (32'h1 << AG_IRQ_LOCK_GAIN) | (32'h1 << AG_IRQ_DEFECT_START) |
       (32'h1 << AG_IRQ_DEFECT_END) | (32'h1 << AG_IRQ_LOCK_LOSS) | (32'h1 << AG_IRQ_QUAL);
-  // The interface leaves the edge that loads QUAL_SUM to the design, so a
-  // quality result is accepted within this many edges of the model's.
+  // Variant A has no stated edge for the quality load, so there a quality
+  // result is accepted within this many edges of the model's.
   localparam int QualSlack = 6;
 
   // Counter presets. A preset written at an unknown edge of the window
@@ -80,6 +80,10 @@ virtual class ag_test_status extends ag_test;
   endfunction
 
   // EDGES OF THE CURRENT RUN
+  function int quality_slack();
+    return ag_build::variant_a() ? QualSlack : 0;
+  endfunction
+
   function longint run_edge();
     return env.frontend.clock_edge - env.scoreboard.run_first_edge[env.scoreboard.run];
   endfunction
@@ -268,19 +272,21 @@ virtual class ag_test_status extends ag_test;
     longint read_last;
     ag_vec_t rows;
     bit found;
+    int slack;
+    slack = quality_slack();
     read_timed(AG_REG_INT_STATUS, value, read_first, read_last);
-    model_trace(clear_first, read_last + QualSlack, rows, found);
+    model_trace(clear_first, read_last + slack, rows, found);
     if (!found) return;
     must = '0;
     may  = '0;
-    for (longint index = clear_first; index <= read_last + QualSlack; index++) begin
+    for (longint index = clear_first; index <= read_last + slack; index++) begin
       logic [31:0] events;
       events = 32'(rows[(index-clear_first)*TraceWidth+ColEvents]);
       if (index > clear_first && index <= read_last) may |= events & ~(32'h1 << AG_IRQ_QUAL);
-      if (index > clear_first - QualSlack && index <= read_last + QualSlack)
+      if (index > clear_first - slack && index <= read_last + slack)
         may |= events & (32'h1 << AG_IRQ_QUAL);
       if (index >= clear_last && index <= read_first) must |= events & ~(32'h1 << AG_IRQ_QUAL);
-      if (index >= clear_last + QualSlack && index <= read_first - QualSlack)
+      if (index >= clear_last + slack && index <= read_first - slack)
         must |= events & (32'h1 << AG_IRQ_QUAL);
     end
     env.check((value & mask & ~may) == 0 && (must & mask & ~value) == 0, $sformatf(
@@ -400,7 +406,9 @@ virtual class ag_test_status extends ag_test;
     longint high_word;
     longint input_edge;
     int mismatches;
+    int slack;
     bit found;
+    slack = quality_slack();
     word = longint'(copy[SnapWord]);
     low_word = take_first - 2;
     high_word = take_last - 3;
@@ -422,7 +430,7 @@ virtual class ag_test_status extends ag_test;
               take_last
               ));
     last_copy = copy;
-    model_trace(input_edge - QualSlack, input_edge + QualSlack, rows, found);
+    model_trace(input_edge - slack, input_edge + slack, rows, found);
     if (!found) return;
     model_call('{word}, "snapshot", result, found);
     if (!found || result.size() < SnapValues + 1) begin
@@ -443,7 +451,7 @@ virtual class ag_test_status extends ag_test;
         good = copy[i] >= low && copy[i] <= high;
       end else if (i == SnapQualSum) begin
         good = 1'b0;
-        for (int row = 0; row <= 2 * QualSlack; row++)
+        for (int row = 0; row <= 2 * slack; row++)
         if (copy[i] == 32'(rows[row*TraceWidth+ColQualSum])) good = 1'b1;
       end else begin
         good = copy[i] == expected;
@@ -792,11 +800,40 @@ class ag_test_status_counters extends ag_test_status;
   endtask
 endclass
 
+// FIRST RISE OF irq after arming
+class ag_irq_watch extends ag_edge_listener;
+  bit armed;
+  bit sampled;
+  bit high_at_arm;
+  longint rise_edge;  // clock edge at which irq rose, -1 before
+
+  function void arm();
+    armed = 1'b1;
+    sampled = 1'b0;
+    high_at_arm = 1'b0;
+    rise_edge = -1;
+  endfunction
+
+  // A sample shows irq as it was after the edge before its own.
+  virtual function void on_edge(ag_edge_t sample);
+    if (!armed) return;
+    if (!sampled && sample.irq) high_at_arm = 1'b1;
+    sampled = 1'b1;
+    if (sample.irq && rise_edge < 0) rise_edge = sample.clock_edge - 1;
+  endfunction
+endclass
+
 // SNAPSHOT
 class ag_test_status_snapshot extends ag_test_status;
+  localparam int SnapEdges = 5;  // from the TAKE edge to the completion edge, variant S
+
+  ag_irq_watch watch;
+
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
                string test_name = "status_snapshot");
     super.new(test_name, c, a, x, s);
+    watch = new();
+    env.frontend.listeners.push_back(watch);
     env.required_covers = '{
         "snapshot_compared",
         "snapshot_locked",
@@ -809,6 +846,7 @@ class ag_test_status_snapshot extends ag_test_status;
         "snapshot_done_before_disable",
         "irq_bit_8"
     };
+    if (!ag_build::variant_a()) env.required_covers.push_back("snapshot_edge_timed");
   endfunction
 
   // TAKE while disabled copies the committed sets and the current values
@@ -848,6 +886,33 @@ class ag_test_status_snapshot extends ag_test_status;
     env.check(value[AG_IRQ_SNAP], $sformatf("INT_STATUS %h after a snapshot", value));
     if (value[AG_IRQ_SNAP]) ag_cover::hit("irq_bit_8");
     ag_cover::hit("snapshot_idle");
+  endtask
+
+  // A snapshot under traffic with irq carrying INT_STATUS.SNAP alone. In
+  // variant S the TAKE is performed at the edge that brings SNAP_WORD to the
+  // equalizer input, and irq must rise exactly SnapEdges edges later.
+  // Variant A has no stated completion edge and checks the copy only.
+  task take_and_time(string what);
+    longint take_edge;
+    longint done_edge;
+    env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_SNAP);
+    watch.arm();
+    take_and_check(what);
+    env.wait_edges(2);
+    watch.armed = 1'b0;
+    if (ag_build::variant_a()) return;
+    model_query("input_edge", longint'(last_copy[SnapWord]), take_edge);
+    done_edge = watch.rise_edge - env.scoreboard.run_first_edge[env.scoreboard.run];
+    env.check(!watch.high_at_arm && watch.rise_edge >= 0 && done_edge == take_edge + SnapEdges,
+              $sformatf(
+              "%s: irq rose at run edge %0d for a TAKE at edge %0d (word %0d), expected edge %0d",
+              what,
+              watch.rise_edge < 0 ? -1 : done_edge,
+              take_edge,
+              last_copy[SnapWord],
+              take_edge + SnapEdges
+              ));
+    ag_cover::hit("snapshot_edge_timed");
   endtask
 
   // A counter written just before the TAKE: the copy shows the write
@@ -984,13 +1049,14 @@ class ag_test_status_snapshot extends ag_test_status;
     idle_snapshot();
 
     // UNDER TRAFFIC, sets fixed between commits
+    env.write_ok(AG_REG_INT_ENABLE, 32'h1 << AG_IRQ_SNAP);
     cfg = status_channel(seed * 10 + 1, 20000);
     cfg.snr_mdb = 22000;
     cfg.nbits = 100000;
     start_traffic(cfg);
     for (int i = 0; i < 8; i++) begin
       env.wait_edges(200 + rng.below(1200));
-      take_and_check($sformatf("snapshot %0d of the fixed run", i));
+      take_and_time($sformatf("snapshot %0d of the fixed run", i));
     end
     snapshot_after_counter_write(AG_CC_SYNC_MISS);
     snapshot_after_commit();
@@ -1008,10 +1074,10 @@ class ag_test_status_snapshot extends ag_test_status;
     cfg.nbits = 80000;
     start_traffic(cfg);
     wait_bits(9000 + 1000, cfg);
-    take_and_check("snapshot in the blank burst");
+    take_and_time("snapshot in the blank burst");
     for (int i = 0; i < 6; i++) begin
       env.wait_edges(300 + rng.below(1500));
-      take_and_check($sformatf("snapshot %0d of the adapting run", i));
+      take_and_time($sformatf("snapshot %0d of the adapting run", i));
     end
     snapshot_after_counter_write(AG_CC_DEFECT);
     stop_run();
@@ -1037,7 +1103,7 @@ class ag_test_status_snapshot extends ag_test_status;
       env.enable(1'b1);
     end
     env.wait_edges(400);
-    take_and_check("snapshot at the slow clock");
+    take_and_time("snapshot at the slow clock");
     stop_run();
     env.write_ok(AG_REG_DCO_INIT, 32'(AG_DCO_INIT_RESET));
     env.write_ok(AG_REG_DCO_MIN, 32'(AG_DCO_MIN_RESET));
@@ -1074,7 +1140,7 @@ class ag_test_status_quality extends ag_test_status;
     read_timed(AG_REG_QUAL_COUNT, count_before, first, unused);
     env.read_ok(AG_REG_QUAL_SUM, sum);
     read_timed(AG_REG_QUAL_COUNT, count_after, unused, last);
-    model_trace(first - QualSlack, last + QualSlack, rows, found);
+    model_trace(first - quality_slack(), last + quality_slack(), rows, found);
     if (!found) return;
     count_good = 1'b0;
     sum_good   = 1'b0;
@@ -1097,8 +1163,11 @@ class ag_test_status_quality extends ag_test_status;
     end
   endtask
 
-  // After the run the partial window is dropped. The last window may
-  // complete up to QualSlack edges after the model's, so one more is allowed.
+  // After the run the partial window is dropped. In variant S the registers
+  // hold the model's values after the edge that follows the clearing edge,
+  // the last one at which a window can complete. In variant A the last
+  // window may complete up to QualSlack edges after the model's, so one
+  // more is allowed there.
   task check_quality_after_run(int log2);
     logic [31:0] count;
     logic [31:0] sum;
@@ -1109,9 +1178,10 @@ class ag_test_status_quality extends ag_test_status;
     last = env.scoreboard.run_word - 1;
     env.read_ok(AG_REG_QUAL_COUNT, count);
     env.read_ok(AG_REG_QUAL_SUM, sum);
-    model_trace(last - QualSlack, last, rows, found);
+    if (ag_build::variant_a()) model_trace(last - QualSlack, last, rows, found);
+    else model_trace(last + 1, last + 1, rows, found);
     if (!found) return;
-    good = count == 32'(rows[rows.size()-TraceWidth+ColQualCount]) + 1;
+    good = ag_build::variant_a() && count == 32'(rows[rows.size()-TraceWidth+ColQualCount]) + 1;
     for (int i = 0; i < rows.size(); i += TraceWidth)
       if (count == 32'(rows[i+ColQualCount]) && sum == 32'(rows[i+ColQualSum])) good = 1'b1;
     env.check(good, $sformatf(

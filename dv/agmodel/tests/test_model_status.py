@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.regs import SNAP_NAMES, Registers
-from agmodel.stream import OFFSET_QUAL, OFFSET_SNAP, SNAP_DONE, StreamModel
+from agmodel.stream import OFFSET_SNAP, StreamModel
 from agmodel.timing import TimingLoop
 from test_model_helpers import pr_levels, rll_bits
 
@@ -156,26 +156,52 @@ def test_snapshot_under_traffic_takes_word_at_equalizer_input():
     model.start_run()
     model.push_words(words[:1000])
     model.write(C.REG["CNT_REPAIR"], 1234)
+    # Both accesses are performed at edge 1000, which brings word 997 to
+    # the equalizer input. The snapshot completes five edges later.
     assert model.write(C.REG["SNAP_CTRL"], 1) == 0
     assert model.read(C.REG["SNAP_STATUS"]) == (1, 0)
     assert model.write(C.REG["SNAP_CTRL"], 1) == 1  # TAKE while BUSY
-    model.push_words(words[1000 : 1000 + SNAP_DONE - 4])
+    model.push_words(words[1000:1005])
     assert model.registers()["SNAP_STATUS"] == 1
-    model.push_words(words[1000 + SNAP_DONE - 4 : 1001 + SNAP_DONE - 4])
+    # A TAKE at the completion edge is judged on BUSY before that edge
+    assert model.write(C.REG["SNAP_CTRL"], 1) == 1
+    model.push_words(words[1005:1006])
     registers = model.registers()
     assert registers["SNAP_STATUS"] == (1 << C.SS_VALID) | (1 << C.SS_SEQ)
-    assert registers["SNAP_WORD"] == 996
+    assert (registers["INT_STATUS"] >> C.IRQ_SNAP) & 1
+    assert not (model.state_at(1004)["EVENTS"] >> C.IRQ_SNAP) & 1
+    assert (model.state_at(1005)["EVENTS"] >> C.IRQ_SNAP) & 1
+    assert registers["SNAP_WORD"] == 997
     model.push_words(words[1100:1200])
     assert model.registers()["SNAP_CTRL"] == 0
-    coef = model.live_coefficients(996, 997)[0]
-    levels = model.live_levels(996, 997)[0]
+    coef = model.live_coefficients(997, 998)[0]
+    levels = model.live_levels(997, 998)[0]
     assert [registers["SNAP_COEF%d" % i] for i in range(C.NTAP)] == [v & 0x3FF for v in coef]
     assert [registers["SNAP_LEVEL%d" % i] for i in range(C.NLEVEL)] == [v & 0xFF for v in levels]
-    state = model.state_at(996 + OFFSET_SNAP)
+    state = model.state_at(997 + OFFSET_SNAP)
     assert registers["SNAP_DCO"] == state["DCO"] and registers["SNAP_INTEG"] == state["INTEG"]
     assert registers["SNAP_CNT_DEFECT"] == 5
-    assert registers["SNAP_CNT_REPAIR"] >= 1234
-    assert model.snapshot_at(996) == {name: registers[name] for name in SNAP_NAMES}
+    assert registers["SNAP_CNT_REPAIR"] == 1234 + sum(model.repairs[1000 - 26 : 1001 - 26])
+    assert model.snapshot_at(997) == {name: registers[name] for name in SNAP_NAMES}
+
+
+def test_counter_write_takes_the_increment_of_its_edge():
+    words = _words(1200, 3)
+    model = StreamModel({"ADAPT": 0})
+    model.start_run()
+    model.push_words(words[:1100])
+    word = next(n for n in range(600, 1000) if model.repairs[n])
+    edge = word + 26
+
+    # Written between the edges before and at the step of word's repair
+    check = StreamModel({"ADAPT": 0})
+    check.start_run()
+    check.push_words(words[:edge])
+    assert check.write(C.REG["CNT_REPAIR"], 500) == 0
+    assert check.state_at(edge - 1)["CNT_REPAIR"] == sum(model.repairs[:word])
+    check.push_words(words[edge : edge + 1])
+    assert check.registers()["CNT_REPAIR"] == 501
+    assert check.state_at(edge)["CNT_REPAIR"] == 501
 
 
 def test_disable_while_busy_abandons_the_snapshot():
@@ -200,7 +226,8 @@ def test_quality_windows_from_error_power(log2):
     model.start_run()
     for start in range(0, 4000, 333):
         model.push_words(words[start : start + 333])
-    last = 4000 - 1 - OFFSET_QUAL
+    # Word m of a window counts at edge m + 31
+    last = 4000 - 1 - 31
     power = model.error_power(0, last + 1)
     defect = model.word_defect(0, last + 1)
     kept = power[defect == 0]
@@ -211,12 +238,51 @@ def test_quality_windows_from_error_power(log2):
     size = 1 << log2
     assert registers["QUAL_SUM"] == int(kept[(windows - 1) * size : windows * size].sum())
     assert (registers["INT_STATUS"] >> C.IRQ_QUAL) & 1
+    first_end = int(np.flatnonzero(defect == 0)[size - 1])
+    assert model.state_at(first_end + 30)["QUAL_COUNT"] == 0
+    assert model.state_at(first_end + 31)["QUAL_COUNT"] == 1
+    assert (model.state_at(first_end + 31)["EVENTS"] >> C.IRQ_QUAL) & 1
 
     # A new run clears the count and keeps the sum, the partial window is lost
     model.write(C.REG["CTRL"], 0)
     model.write(C.REG["CTRL"], 1)
     assert model.registers()["QUAL_COUNT"] == 0
     assert model.registers()["QUAL_SUM"] == registers["QUAL_SUM"]
+
+
+def test_edge_after_the_clearing_edge_counts_repair_and_quality():
+    words = _words(3000, 7)
+    log2 = 4
+    reference = StreamModel({"QUAL_WINDOW": log2, "ADAPT": 0})
+    reference.start_run()
+    reference.push_words(words)
+    repaired = [n for n in range(1000, 2500) if reference.repairs[n]]
+    defect = reference.word_defect(0, 2900)
+    ends = np.flatnonzero(defect == 0)[(1 << log2) - 1 :: 1 << log2]
+
+    # The clearing edge E presents the beat of word E - 26. The repair of
+    # word E - 25 steps CNT_REPAIR at E + 1 although its beat is discarded.
+    word = repaired[0]
+    model = StreamModel({"QUAL_WINDOW": log2, "ADAPT": 0})
+    model.start_run()
+    model.push_words(words[: word + 26])
+    before = model.registers()["CNT_REPAIR"]
+    model.write(C.REG["CTRL"], 0)
+    assert model.registers()["CNT_REPAIR"] == before + 1 == sum(reference.repairs[: word + 1])
+    assert model.state_at(word + 26)["CNT_REPAIR"] == before + 1
+
+    # A window whose last word was captured 30 edges before the clearing
+    # edge loads at E + 1, and one captured 29 edges before is lost.
+    end = int(ends[(ends > 1000) & (ends < 2500)][0])
+    for clearing, windows in ((end + 30, 1), (end + 29, 0)):
+        model = StreamModel({"QUAL_WINDOW": log2, "ADAPT": 0})
+        model.start_run()
+        model.push_words(words[: clearing + 1])
+        count = model.registers()["QUAL_COUNT"]
+        model.write(C.REG["CTRL"], 0)
+        assert model.registers()["QUAL_COUNT"] == count + windows
+        assert model.state_at(clearing + 1)["QUAL_COUNT"] == count + windows
+        assert model.state_at(clearing + 2) is None
 
 
 # CLOSED LOOP

@@ -115,10 +115,11 @@ def test_commit_marks_word_and_switches_levels():
     # Shadow writes and a second COMMIT fail while pending
     assert model.write(C.REG["LEVEL0"], 5) == 1
     assert model.write(C.REG["COMMIT"], 1) == 1
+    # Performed at edge 100, so word 101 is marked
     out = _push(model, words[100:], 50)
-    assert model.registers()["COMMIT_WORD"] == 100
+    assert model.registers()["COMMIT_WORD"] == 101
     commit_beats = out["beat_word"][((out["tuser"] >> C.TU_COMMIT) & 1) == 1]
-    assert commit_beats.tolist() == [100]
+    assert commit_beats.tolist() == [101]
     registers = model.registers()
     assert registers["COMMIT_STATUS"] == 2 << 4
     assert (registers["INT_STATUS"] >> C.IRQ_COMMIT) & 1
@@ -128,8 +129,8 @@ def test_commit_marks_word_and_switches_levels():
     expected = np.stack([flat[4 * w : 4 * w + 4] for w in words_out])
     # Bits of word m come from the survivors after word m + 11, so only the
     # last eleven words before the marker may see both level sets
-    before = (words_out >= 20) & (words_out < 100 - 11)
-    after = words_out >= 101
+    before = (words_out >= 20) & (words_out < 101 - 11)
+    after = words_out >= 102
     assert np.array_equal(nrz[before], expected[before])
     assert np.array_equal(nrz[after], 1 - expected[after])
 

@@ -18,7 +18,7 @@ from agmodel.interp_loop import (
     rms_timing_error,
     timing_error,
 )
-from agmodel.stream import StreamModel
+from agmodel.stream import OFFSET_QUAL_A, StreamModel
 from agmodel.timing import NcoLoop
 from test_frontend import reference_sample
 
@@ -484,7 +484,7 @@ def test_snapshot_takes_the_channel_word_at_the_equalizer_input():
     model = StreamModel(dict(config, CNT_DEFECT=7))
     model.start_run()
     first = model.push_cycles(words[:1500])
-    take_edge = model.interp.edge_count
+    take_edge = model.interp.edge_count + 1  # the access edge
     assert model.write(C.REG["SNAP_CTRL"], 1) == 0
     assert model.write(C.REG["SNAP_CTRL"], 1) == 1  # TAKE while BUSY
     rest = model.push_cycles(words[1500:1540])
@@ -524,8 +524,8 @@ def test_quality_windows_follow_the_channel_words(log2):
     outs = [model.push_cycles(words[i : i + 400]) for i in range(0, len(words), 400)]
     edges = np.concatenate([o["word_edge"] for o in outs])
     last = model.interp.edge_count
-    # word m reaches the window at the edge of word m + 12, 16 edges later
-    due = int((edges[12:] + EDGE_BEAT_A + 2 <= last).sum())
+    # word m counts OFFSET_QUAL_A edges after the capture of word m + 12
+    due = int((edges[12:] + OFFSET_QUAL_A <= last).sum())
     power = model.error_power(0, due)
     kept = power[model.word_defect(0, due) == 0]
     windows = len(kept) >> log2
