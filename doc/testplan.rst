@@ -259,7 +259,9 @@ Every run starts the design's registers from random values
    * - ``status_quality``
      - QUAL_WINDOW LOG2 of 4 over a 2,000-bit blank burst and of 8 with
        both loops adapting: QUAL_COUNT and QUAL_SUM against the model's
-       windows during and after the run, INT_STATUS.QUAL, LOCK_WORDS. At the next run QUAL_COUNT
+       windows during and after the run, INT_STATUS.QUAL, LOCK_WORDS. With
+       ``irq`` enabled for QUAL alone, three loads at the end of each run
+       must raise ``irq`` at the model's edge, exactly in variant S. At the next run QUAL_COUNT
        and LOCK_WORDS read zero and QUAL_SUM keeps its value.
    * - ``status_reset``
      - The periphery set away from its reset values with a snapshot taken,
@@ -385,7 +387,8 @@ Where two outcomes are both legal, either one is enough.
    * - ``snapshot_after_commit_word``, ``take_after_busy``,
        ``snapshot_done_before_disable``, ``snapshot_edge_timed``
      - ``status_snapshot``
-   * - ``quality_sum_compared``, ``quality_over_defect``, ``irq_bit_7``
+   * - ``quality_sum_compared``, ``quality_over_defect``,
+       ``quality_edge_timed``, ``irq_bit_7``
      - ``status_quality``
    * - ``status_after_presetn``, ``status_after_rst_n``,
        ``first_access_after_presetn_ok``,

@@ -160,8 +160,9 @@ CNT_LOCK_LOSS follow their flag one edge later, as in variant S.
 QUAL_SUM loads OFFSET_QUAL_A edges after the capture of word m + 12 for the
 last word m of a window. A SNAP_CTRL write after the last pushed edge w
 is performed at edge w + 1, its word is the first whose capture edge C
-has C + 3 >= w + 1, and it completes at edge C + 8. state_at(edge) takes run edges (edge 1 captures
-ADC word 0), and snapshot_at(word) channel words.
+has C + 3 >= w + 1, and it completes at edge C + 8. state_at(edge) takes
+run edges (edge 1 captures ADC word 0), and snapshot_at(word) channel
+words.
 
 The register-visible state after a call is the state at the edge that
 captured the last pushed word: an event of word n that happens at edge
@@ -178,8 +179,7 @@ present_sequence().
 A SNAP_CTRL write while enabled after the last pushed word w is performed
 at edge w + 1, so its word is w - 2 (the word at the equalizer input in
 the cycle after w + 1), and it completes once word w + 6 has been pushed.
-Queries by edge
-number, edge e capturing word e of the run:
+Queries by edge number, edge e capturing word e of the run:
 
 state_at(edge)
     Registers as read after that edge, by the names of TRACE_FIELDS, with
@@ -229,8 +229,8 @@ OFFSET_QUAL = C.LAT_S + 5
 # that input, and the copy completes five edges later.
 OFFSET_SNAP = C.LAT_COND
 SNAP_DONE = OFFSET_SNAP + 5
-# Variant A has no stated quality edge. The model counts from the capture of
-# word m + DECISION_LAG with the delay that variant S has from word m.
+# Variant A has no stated quality edge. The model keeps the delay that
+# variant S has from the capture of word m + DECISION_LAG.
 OFFSET_QUAL_A = EDGE_BEAT_A + OFFSET_QUAL - OFFSET_BEAT
 TRACE_EDGES = 1 << 16
 # Per-edge register values kept for queries, in this order
@@ -294,7 +294,8 @@ class StreamModel:
             return 0
         if name == "COMMIT" and self.regs.core_ready and not self.regs.pending:
             if strobe & 1 and self.variant == C.VARIANT_A:
-                self.commit(value & 0xF, after_edge=self.interp.edge_count + 1 if self.interp else 0)
+                edge = self.interp.edge_count + 1 if self.interp else 0
+                self.commit(value & 0xF, after_edge=edge)
             elif strobe & 1:
                 self.commit(value & 0xF, word=self.words + 1)
             return 0

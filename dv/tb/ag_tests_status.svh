@@ -1,3 +1,26 @@
+// FIRST RISE OF irq after arming
+class ag_irq_watch extends ag_edge_listener;
+  bit armed;
+  bit sampled;
+  bit high_at_arm;
+  longint rise_edge;  // clock edge at which irq rose, -1 before
+
+  function void arm();
+    armed = 1'b1;
+    sampled = 1'b0;
+    high_at_arm = 1'b0;
+    rise_edge = -1;
+  endfunction
+
+  // A sample shows irq as it was after the edge before its own.
+  virtual function void on_edge(ag_edge_t sample);
+    if (!armed) return;
+    if (!sampled && sample.irq) high_at_arm = 1'b1;
+    sampled = 1'b1;
+    if (sample.irq && rise_edge < 0) rise_edge = sample.clock_edge - 1;
+  endfunction
+endclass
+
 // STATUS TEST BASE
 // Counters, lock state, quality and snapshot against the model's register
 // trace. The model numbers the edges of a run from the edge that captures
@@ -29,11 +52,14 @@ virtual class ag_test_status extends ag_test;
   longint base_late[AG_NCNT];
   logic [31:0] last_copy[SnapValues];
   int rate_mbps;  // channel rate of the runs, the top rate of the variant
+  ag_irq_watch watch;
 
   function new(string test_name, virtual ag_core_if core, virtual ag_apb_if apb_port,
                virtual ag_axis_if axis, int unsigned seed_value);
     super.new(test_name, core, apb_port, axis, seed_value);
     rate_mbps = ag_build::variant_a() ? 1550 : 1600;
+    watch = new();
+    env.frontend.listeners.push_back(watch);
     if (env.live == null) begin
       env.live = new(env.scoreboard, env.regs);
       env.scoreboard.live = env.live;
@@ -800,40 +826,13 @@ class ag_test_status_counters extends ag_test_status;
   endtask
 endclass
 
-// FIRST RISE OF irq after arming
-class ag_irq_watch extends ag_edge_listener;
-  bit armed;
-  bit sampled;
-  bit high_at_arm;
-  longint rise_edge;  // clock edge at which irq rose, -1 before
-
-  function void arm();
-    armed = 1'b1;
-    sampled = 1'b0;
-    high_at_arm = 1'b0;
-    rise_edge = -1;
-  endfunction
-
-  // A sample shows irq as it was after the edge before its own.
-  virtual function void on_edge(ag_edge_t sample);
-    if (!armed) return;
-    if (!sampled && sample.irq) high_at_arm = 1'b1;
-    sampled = 1'b1;
-    if (sample.irq && rise_edge < 0) rise_edge = sample.clock_edge - 1;
-  endfunction
-endclass
-
 // SNAPSHOT
 class ag_test_status_snapshot extends ag_test_status;
   localparam int SnapEdges = 5;  // from the TAKE edge to the completion edge, variant S
 
-  ag_irq_watch watch;
-
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
                string test_name = "status_snapshot");
     super.new(test_name, c, a, x, s);
-    watch = new();
-    env.frontend.listeners.push_back(watch);
     env.required_covers = '{
         "snapshot_compared",
         "snapshot_locked",
@@ -1113,16 +1112,79 @@ endclass
 
 // QUALITY MEASURE AND LOCK STATE
 class ag_test_status_quality extends ag_test_status;
+  localparam int QualWaitEdges = 1200;
+
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
                string test_name = "status_quality");
     super.new(test_name, c, a, x, s);
     env.required_covers = '{
         "quality_sum_compared",
         "quality_over_defect",
+        "quality_edge_timed",
         "irq_bit_7",
         "lock_words_set"
     };
   endfunction
+
+  // irq carries INT_STATUS.QUAL alone. Once seen low after a clear, it must
+  // rise at the model's next load of QUAL_SUM, at that edge in variant S and
+  // within QualSlack edges in variant A.
+  task time_quality(string what);
+    longint armed_edge;
+    longint seen_last;
+    longint rise;
+    longint first;
+    longint expected;
+    ag_vec_t rows;
+    bit found;
+    bit good;
+    int slack;
+    slack = quality_slack();
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      env.write_ok(AG_REG_INT_STATUS, 32'h1 << AG_IRQ_QUAL);
+      armed_edge = run_edge();
+      watch.arm();
+      env.wait_edges(1);
+      if (!watch.high_at_arm) break;
+    end
+    if (watch.high_at_arm) begin
+      watch.armed = 1'b0;
+      env.check(1'b0, $sformatf("%s: irq high after every clear of INT_STATUS.QUAL", what));
+      return;
+    end
+    while (watch.rise_edge < 0 && run_edge() < armed_edge + QualWaitEdges) env.wait_edges(1);
+    watch.armed = 1'b0;
+    seen_last = run_edge() - 1;
+    rise = -1;
+    if (watch.rise_edge >= 0) begin
+      rise = watch.rise_edge - env.scoreboard.run_first_edge[env.scoreboard.run];
+      seen_last = rise;
+    end
+
+    // model loads after the edge at which irq was seen low
+    first = armed_edge + 1 - slack;
+    model_trace(first, seen_last + slack, rows, found);
+    if (!found) return;
+    expected = -1;
+    good = rise < 0;
+    for (int i = 0; i < rows.size() / TraceWidth; i++) begin
+      longint load_edge;
+      load_edge = first + i;
+      if (!rows[i*TraceWidth+ColEvents][AG_IRQ_QUAL]) continue;
+      if (rise >= 0 && load_edge >= rise - slack && load_edge <= rise + slack) good = 1'b1;
+      if (rise < 0 && load_edge > armed_edge + slack && load_edge <= seen_last - slack) good = 1'b0;
+      if (expected < 0 && load_edge > armed_edge) expected = load_edge;
+    end
+    if (slack == 0 && rise >= 0) good = rise == expected;
+    env.check(good, $sformatf(
+              "%s: irq rose at run edge %0d after run edge %0d, model loads QUAL_SUM at %0d",
+              what,
+              rise,
+              armed_edge,
+              expected
+              ));
+    if (rise >= 0) ag_cover::hit("quality_edge_timed");
+  endtask
 
   // QUAL_COUNT and QUAL_SUM read between two reads of QUAL_COUNT. When the
   // count did not move, the sum is the one of that window.
@@ -1220,6 +1282,7 @@ class ag_test_status_quality extends ag_test_status;
     end
     check_interrupts(clear_first, clear_last, $sformatf("quality run with LOG2 %0d", log2));
     check_lock_words("end of the quality run");
+    for (int i = 0; i < 3; i++) time_quality($sformatf("LOG2 %0d quality load %0d", log2, i));
     stop_run();
     check_quality_after_run(log2);
     env.read_ok(AG_REG_INT_STATUS, value);
@@ -1246,6 +1309,7 @@ class ag_test_status_quality extends ag_test_status;
   virtual task body();
     env.time_limit_fs = 64'd400_000_000_000;
     env.apb.set_frequency_mhz(300);
+    env.write_ok(AG_REG_INT_ENABLE, 32'h1 << AG_IRQ_QUAL);
     load_mmse(rate_mbps);
     adaptation(1'b0);
     quality_run(4, 2000, 30000);

@@ -507,6 +507,22 @@ def test_snapshot_takes_the_channel_word_at_the_equalizer_input():
     assert (registers["INT_STATUS"] >> C.IRQ_SNAP) & 1
 
 
+def test_commit_write_marks_the_first_word_after_its_edge():
+    _, config, words = _channel_run(frames=3)
+    model = StreamModel(config)
+    model.start_run()
+    first = model.push_cycles(words[:600])
+    access_edge = model.interp.edge_count + 1
+    assert model.write(C.REG["COMMIT"], 1 << C.GRP_LEVEL) == 0
+    assert model.write(C.REG["COMMIT"], 1) == 1  # while PENDING
+    rest = model.push_cycles(words[600:700])
+    edges = np.concatenate([first["word_edge"], rest["word_edge"]])
+    marked = int(np.argmax(edges > access_edge))
+    assert model.registers()["COMMIT_WORD"] == marked
+    beats = rest["beat_word"]
+    assert ((rest["tuser"] >> C.TU_COMMIT) & 1)[beats == marked].tolist() == [1]
+
+
 def test_snapshot_while_disabled_copies_the_nco_start():
     _, config, _ = _channel_run(frames=3)
     model = StreamModel(config)
