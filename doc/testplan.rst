@@ -250,8 +250,8 @@ Every run starts the design's registers from random values
        inside the window of its TAKE, SEQ stepping once per snapshot and
        stable across the reads of a copy, one copy taken in a blank burst.
        In variant S ``irq``, enabled for SNAP alone, must rise exactly five
-       edges after the edge of the TAKE, which SNAP_WORD gives. A counter written just before
-       a TAKE, a TAKE just after a COMMIT (its word follows the marked
+       edges after the edge of the TAKE, which SNAP_WORD gives. A counter
+       written just before a TAKE, a TAKE just after a COMMIT (its word follows the marked
        word and the copy holds the committed coefficients), two TAKEs back
        to back (the second completes with its own copy) and a TAKE followed
        by a disable (the snapshot completes first), at a 160 MHz core clock
@@ -261,8 +261,9 @@ Every run starts the design's registers from random values
        both loops adapting: QUAL_COUNT and QUAL_SUM against the model's
        windows during and after the run, INT_STATUS.QUAL, LOCK_WORDS. With
        ``irq`` enabled for QUAL alone, three loads at the end of each run
-       must raise ``irq`` at the model's edge, exactly in variant S. At the next run QUAL_COUNT
-       and LOCK_WORDS read zero and QUAL_SUM keeps its value.
+       must raise ``irq`` at the model's edge, exactly in variant S. At the
+       next run QUAL_COUNT and LOCK_WORDS read zero and QUAL_SUM keeps its
+       value.
    * - ``status_reset``
      - The periphery set away from its reset values with a snapshot taken,
        then ``presetn`` alone with a counter write in flight: the first
@@ -763,6 +764,10 @@ Decisions
   quality load due at that edge. Its register values form the last row of
   the trace, and in variant S the quality registers are compared with
   that row after the run.
+- The Python model performs an access mirrored between two blocks of
+  words at the edge after the last word pushed. The access is judged on
+  the registers as they read before that edge, a read returns them, and a
+  counter written there also takes that edge's increment.
 - A snapshot of the marked word of a commit, a TAKE while BUSY and a
   disable while BUSY need two accesses performed closer than the seven
   ``clk`` edges that the handshake leaves between them, so they cannot
