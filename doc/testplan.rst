@@ -574,6 +574,64 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        ``first_access_after_core_reset_error``
      - ``va_reset``
 
+Results and known issues
+------------------------
+
+``dv/run_test.sh`` runs each make target's test command, keeps its log in
+``$(BUILD)/logs`` and writes one result line beside it. A test passes when
+its command ends with exit code 0 and the README lists no known issue for
+it. ``make summary`` prints every result line and closes with the number
+of tests passed and failed and how many of the failures were waived.
+
+A failed check of a lock run in variant S is named on a line of its own,
+with the test, the channel seed, the offset and the check, as in
+``CHECK-FAIL lock_1200 seed=409 ppm=+40000 check=lock_time``. The model
+target tests name a failed check by the pytest node id of the case, as in
+``CHECK-FAIL dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time``.
+A run that ends with errors prints ``FAILURES`` and the count of all of
+them, named or not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails when
+   * - ``lock_time``
+     - STATUS lacks frequency or phase lock at the lock bound (testbench),
+       or the model's flags settle after it
+   * - ``nolock_beats``
+     - a beat of a word after the lock bound carries NOLOCK
+   * - ``compared_bits``
+     - no more than 1,800 of the 2,000 bits after the lock bound were
+       compared with the recorded data
+   * - ``slips``
+     - the bits after the lock bound hold a slip
+   * - ``locked_beat``
+     - no beat of the run is presented without NOLOCK
+   * - ``slip_watch``
+     - fewer than 2,000 bits were watched for slips after the first locked
+       beat
+   * - ``lock_slips``
+     - a sampling instant skips or repeats a channel bit after the first
+       locked beat (testbench) or the first lock (model)
+   * - ``bit_errors``
+     - more than 5% of the compared bits are wrong
+
+A line under Known issues in the README that begins with a test's make
+target lists the checks waived for that test, each in backquotes as its
+CHECK-FAIL line gives it. The failed test is recorded as ``FAIL`` with the
+waived checks and does not stop the build only if all of the following
+hold:
+
+- the command ended with exit code 1 after its ``FAILURES`` line,
+- the count on that line equals the number of CHECK-FAIL lines,
+- the named checks are exactly the listed ones.
+
+Anything else fails the build. A crash, an assertion of a bound checker,
+the watchdog, the time-out of the run and a scoreboard mismatch name no
+check, and a listed check that passes fails the test as well, so the list
+cannot outlive the fault it describes.
+
 Coverage
 --------
 

@@ -1,27 +1,38 @@
 #!/usr/bin/env bash
-# Runs one test command, logs it and records PASS or FAIL. A failure of a
-# test listed under "Known issues" in README.md is recorded but does not stop
-# the build.
+# Runs one test command, logs it and records PASS or FAIL. A failed test
+# passes the build only if its log names every failure on a CHECK-FAIL line
+# and README.md's known issues list exactly those checks for the test.
 set -uo pipefail
 name=$1
 shift
 logs=${BUILD:-build}/logs
+log=$logs/$name.log
 mkdir -p "$logs"
 rm -f "$logs/$name.result"
 
-"$@" >"$logs/$name.log" 2>&1
+"$@" >"$log" 2>&1
 rc=$?
 
-if [ $rc -eq 0 ]; then
+# WAIVED CHECKS
+listed=$(grep "^- \`$name\` " README.md | grep -o '`[^`]* check=[^`]*`' | tr -d '`' | sort -u)
+named=$(sed -n 's/^CHECK-FAIL //p' "$log" | sort -u)
+count=$(grep -c '^CHECK-FAIL ' "$log")
+failures=$(sed -n 's/^FAILURES \([0-9]*\)$/\1/p' "$log" | tail -n 1)
+
+if [ $rc -eq 0 ] && [ -z "$listed" ]; then
   echo "PASS $name" | tee "$logs/$name.result"
   exit 0
 fi
 
-tail -n 20 "$logs/$name.log"
-reason=$(grep -m1 "^- \`$name\`" README.md | sed 's/^- `[^`]*` *//')
-if [ -n "$reason" ]; then
-  echo "FAIL $name (known issue: $reason)" | tee "$logs/$name.result"
+[ $rc -ne 0 ] && tail -n 20 "$log"
+if [ $rc -eq 1 ] && [ -n "$listed" ] && [ "$named" = "$listed" ] && [ "$failures" = "$count" ]; then
+  echo "FAIL $name (waived: $(echo "$listed" | paste -sd ';' | sed 's/;/; /g'))" |
+    tee "$logs/$name.result"
   exit 0
 fi
+
+comm -23 <(echo "$named") <(echo "$listed") | sed '/^$/d; s/^/not waived: /'
+comm -13 <(echo "$named") <(echo "$listed") | sed '/^$/d; s/^/waived but not failed: /'
+[ -n "$failures" ] && [ "$failures" != "$count" ] && echo "$failures failures, $count of them named"
 echo "FAIL $name" | tee "$logs/$name.result"
 exit 1

@@ -283,6 +283,9 @@ class ag_env;
       $display("PASS %s", name);
       return 1'b1;
     end
+    // The test runner waives a failure only if every error of the run is
+    // a named check, so the total goes on a line of its own.
+    $display("FAILURES %0d", scoreboard.errors);
     $display("FAIL %s: %0d errors, first: %s", name, scoreboard.errors, scoreboard.first_error);
     return 1'b0;
   endfunction

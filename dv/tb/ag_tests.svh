@@ -60,20 +60,39 @@ virtual class ag_test;
     return env.channel.bit_at(time_fs) - longint'(env.channel.cfg.start_bit);
   endfunction
 
+  // NAMED CHECKS OF A RUN
+  // A failed check of a channel run also prints a CHECK-FAIL line naming the
+  // test, channel seed, offset and check, which is how the known issues in
+  // README.md waive it. Without a channel it is a plain check.
+  function void check_run(bit condition, ag_channel_cfg cfg, string check_name, string message);
+    env.check(condition, message);
+    if (!condition && cfg != null)
+      $display(
+          "CHECK-FAIL %s seed=%0d ppm=%s%0d check=%s",
+          name,
+          cfg.seed,
+          cfg.ppm > 0 ? "+" : "",
+          cfg.ppm,
+          check_name
+      );
+  endfunction
+
   // NO SLIP AFTER LOCK
   // A run that never presents a locked beat fails here as well as on its
   // lock bound, so zero slips can never pass on their own.
   function void check_lock_slips(string what, longint least_bits, longint lock_bit,
-                                 longint watched_bits, longint slips, longint first_slip_bit);
-    env.check(lock_bit >= 0, $sformatf("%s: no beat of the run presented without NOLOCK", what));
+                                 longint watched_bits, longint slips, longint first_slip_bit,
+                                 ag_channel_cfg cfg = null);
+    check_run(lock_bit >= 0, cfg, "locked_beat", $sformatf(
+              "%s: no beat of the run presented without NOLOCK", what));
     if (lock_bit < 0) return;
-    env.check(watched_bits >= least_bits, $sformatf(
+    check_run(watched_bits >= least_bits, cfg, "slip_watch", $sformatf(
               "%s: only %0d bits watched for slips after the first locked beat at bit %0d",
               what,
               watched_bits,
               lock_bit
               ));
-    env.check(slips == 0, $sformatf(
+    check_run(slips == 0, cfg, "lock_slips", $sformatf(
               "%s: %0d bit slips after the first locked beat at bit %0d, the first at bit %0d",
               what,
               slips,
@@ -83,12 +102,12 @@ virtual class ag_test;
   endfunction
 
   // the scoreboard's watch, variant S
-  function void check_board_lock_slips(string what, longint least_bits);
+  function void check_board_lock_slips(string what, longint least_bits, ag_channel_cfg cfg = null);
     ag_scoreboard board;
     board = env.scoreboard;
     check_lock_slips(what, least_bits, board.lock_seen_edge < 0 ? -1 : run_bit(board.lock_seen_fs),
                      board.lock_instants, board.lock_slips,
-                     board.lock_first_slip_fs < 0 ? -1 : run_bit(board.lock_first_slip_fs));
+                     board.lock_first_slip_fs < 0 ? -1 : run_bit(board.lock_first_slip_fs), cfg);
     $display("INFO %s: enable at edge %0d, first locked beat at bit %0d, %0d slips after it", what,
              enable_edge(), board.lock_seen_edge < 0 ? -1 : run_bit(board.lock_seen_fs),
              board.lock_slips);
@@ -287,7 +306,8 @@ class ag_test_lock extends ag_test;
         if (!passed) failed++;
       end
     end
-    env.check(failed == 0, $sformatf("%0d of %0d lock scenarios failed", failed, 2 * seeds));
+    // A failed run has counted its own errors, so the tally is only printed.
+    $display("INFO %0d of %0d lock scenarios failed", failed, 2 * seeds);
   endtask
 
   // checks on the run just started, none here
@@ -312,25 +332,26 @@ class ag_test_lock extends ag_test;
     run_started(cfg);
     while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
     env.read_ok(AG_REG_STATUS, status_value);
-    env.check(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], $sformatf(
+    check_run(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], cfg, "lock_time",
+              $sformatf(
               "%s: STATUS %h, not locked after %0d bits", cfg.describe(), status_value, lock_at_bits
               ));
     while (env.frontend.channel_time_fs() < end_fs) env.wait_edges(16);
     env.wait_edges(AG_LAT_S + 4);
     stop_run();
     board.count_true_errors();
-    env.check(
-        board.nolock_after == 0, $sformatf(
+    check_run(
+        board.nolock_after == 0, cfg, "nolock_beats", $sformatf(
         "%s: %0d beats with NOLOCK after %0d bits", cfg.describe(), board.nolock_after, lock_at_bits
         ));
-    env.check(board.bits_counted > check_bits * 9 / 10, $sformatf(
+    check_run(board.bits_counted > check_bits * 9 / 10, cfg, "compared_bits", $sformatf(
               "%s: only %0d bits compared with the true data", cfg.describe(), board.bits_counted));
-    env.check(board.slips == 0, $sformatf(
+    check_run(board.slips == 0, cfg, "slips", $sformatf(
               "%s: %0d bit slips after lock", cfg.describe(), board.slips));
-    check_board_lock_slips(cfg.describe(), check_bits);
+    check_board_lock_slips(cfg.describe(), check_bits, cfg);
     // A gross bound that separates a locked detector from a slipping one.
     // The BER target itself is the job of the BER run.
-    env.check(board.bit_errors * 20 <= board.bits_counted, $sformatf(
+    check_run(board.bit_errors * 20 <= board.bits_counted, cfg, "bit_errors", $sformatf(
               "%s: %0d bit errors in %0d bits after lock",
               cfg.describe(),
               board.bit_errors,
@@ -436,7 +457,7 @@ class ag_test_lock_lost_sync extends ag_test_lock;
         if (!passed) failed++;
       end
     end
-    env.check(failed == 0, $sformatf("%0d of %0d lost-sync scenarios failed", failed, runs));
+    $display("INFO %0d of %0d lost-sync scenarios failed", failed, runs);
   endtask
 
   virtual task run_started(ag_channel_cfg cfg);
@@ -1170,7 +1191,7 @@ class ag_test_asym extends ag_test_lock;
                (i < 2) ? 200000 : -200000, passed);
       if (!passed) failed++;
     end
-    env.check(failed == 0, $sformatf("%0d of 4 asymmetry scenarios failed", failed));
+    $display("INFO %0d of 4 asymmetry scenarios failed", failed);
   endtask
 endclass
 

@@ -23,3 +23,17 @@ def pr_levels(bits, target=C.TARGET_RESET):
     levels = table[pattern]
     assert (levels != -999).all()
     return levels
+
+
+class CheckFailure(AssertionError):
+    """A failed check that a known issue can name by its test and check."""
+
+    def __init__(self, name, message):
+        super().__init__("check=%s: %s" % (name, message))
+        self.name = name
+
+
+def check(name, condition, message):
+    __tracebackhide__ = True
+    if not condition:
+        raise CheckFailure(name, message)

@@ -7,6 +7,7 @@ from agmodel.cond import pack_adc
 from agmodel.interp import ONE
 from agmodel.stream import OFFSET_DCO, StreamModel
 from agmodel.timing import TimingLoop
+from test_model_helpers import check
 from test_model_timing import ENABLE_EDGE, dco_code
 from test_model_variant_a import ENABLE_EDGE_A, start_point
 
@@ -210,28 +211,28 @@ def slips_after(position, first, last=None):
 @pytest.mark.parametrize("case", CASES_S, ids=case_id)
 def test_target_lock_cases_s(case):
     lock = lock_time_s(case)
-    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+    check("lock_time", lock is not None and lock <= case["deadline"], "lock at %s bits" % lock)
 
 
 @pytest.mark.target
 @pytest.mark.parametrize("case", CASES_A, ids=case_id)
 def test_target_lock_cases_a(case):
     lock = lock_time_a(case)
-    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+    check("lock_time", lock is not None and lock <= case["deadline"], "lock at %s bits" % lock)
 
 
 @pytest.mark.target
 @pytest.mark.parametrize("case", CASES_S_1600, ids=case_id)
 def test_target_lock_cases_s_1600(case):
     lock = lock_time_s(case)
-    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+    check("lock_time", lock is not None and lock <= case["deadline"], "lock at %s bits" % lock)
 
 
 @pytest.mark.target
 @pytest.mark.parametrize("case", CASES_A_1550, ids=case_id)
 def test_target_lock_cases_a_1550(case):
     lock = lock_time_a(case)
-    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+    check("lock_time", lock is not None and lock <= case["deadline"], "lock at %s bits" % lock)
 
 
 # NAMED CASES
@@ -292,9 +293,10 @@ def _first_set(flag):
 def _check_named(flag, position, case):
     lock = _settled(flag, position[::4])
     first = _first_set(flag)
-    assert lock is not None and lock <= case["deadline"], "lock at %s bits" % lock
+    check("lock_time", lock is not None and lock <= case["deadline"], "lock at %s bits" % lock)
     slips = slips_after(position, 4 * first, case["deadline"] + CHECK_BITS)
-    assert slips == 0, "%d slips after the first lock at bit %.0f" % (slips, position[4 * first])
+    check("lock_slips", slips == 0,
+          "%d slips after the first lock at bit %.0f" % (slips, position[4 * first]))
 
 
 @pytest.mark.target
