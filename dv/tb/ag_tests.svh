@@ -65,16 +65,13 @@ virtual class ag_test;
   // test, channel seed, offset and check, which is how the known issues in
   // README.md waive it. Without a channel it is a plain check.
   function void check_run(bit condition, ag_channel_cfg cfg, string check_name, string message);
+    string sign;
     env.check(condition, message);
-    if (!condition && cfg != null)
-      $display(
-          "CHECK-FAIL %s seed=%0d ppm=%s%0d check=%s",
-          name,
-          cfg.seed,
-          cfg.ppm > 0 ? "+" : "",
-          cfg.ppm,
-          check_name
-      );
+    if (condition || cfg == null) return;
+    sign = "";
+    if (cfg.ppm > 0) sign = "+";
+    $display("CHECK-FAIL %s seed=%0d ppm=%s%0d check=%s", name, cfg.seed, sign, cfg.ppm,
+             check_name);
   endfunction
 
   // NO SLIP AFTER LOCK
