@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Runs one test command, logs it and records PASS or FAIL. A failed test
-# passes the build only if its log names every failure on a CHECK-FAIL line
-# and README.md's known issues list exactly those checks for the test.
 set -uo pipefail
 name=$1
 shift
@@ -14,7 +11,11 @@ rm -f "$logs/$name.result"
 rc=$?
 
 # WAIVED CHECKS
-listed=$(grep "^- \`$name\` " README.md | grep -o '`[^`]* check=[^`]*`' | tr -d '`' | sort -u)
+# A failed test passes the build only if every failure in its log is named
+# on a CHECK-FAIL line and the known issues in README.md list exactly those
+# checks for it. A run that dies early leaves no FAILURES line.
+readme=$(dirname "$0")/../README.md
+listed=$(grep "^- \`$name\` " "$readme" | grep -o '`[^`]* check=[^`]*`' | tr -d '`' | sort -u)
 named=$(sed -n 's/^CHECK-FAIL //p' "$log" | sort -u)
 count=$(grep -c '^CHECK-FAIL ' "$log")
 failures=$(sed -n 's/^FAILURES \([0-9]*\)$/\1/p' "$log" | tail -n 1)
@@ -31,8 +32,13 @@ if [ $rc -eq 1 ] && [ -n "$listed" ] && [ "$named" = "$listed" ] && [ "$failures
   exit 0
 fi
 
+# REASON
 comm -23 <(echo "$named") <(echo "$listed") | sed '/^$/d; s/^/not waived: /'
 comm -13 <(echo "$named") <(echo "$listed") | sed '/^$/d; s/^/waived but not failed: /'
-[ -n "$failures" ] && [ "$failures" != "$count" ] && echo "$failures failures, $count of them named"
+if [ -z "$failures" ]; then
+  [ $rc -ne 0 ] && echo "no FAILURES line, the run did not reach its end"
+elif [ "$failures" != "$count" ]; then
+  echo "$failures failures, $count of them named"
+fi
 echo "FAIL $name" | tee "$logs/$name.result"
 exit 1
