@@ -586,7 +586,7 @@ of tests passed and failed and how many of the failures were waived.
 A failed check of a lock run in variant S is named on a line of its own,
 with the test, the channel seed, the offset and the check, as in
 ``CHECK-FAIL lock_1200 seed=409 ppm=+40000 check=lock_time``. The model
-target tests name a failed check by the pytest node id of the case, as in
+lock cases name a failed check by the pytest node id of the case, as in
 ``CHECK-FAIL dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time``.
 A run that ends with errors prints ``FAILURES`` and the count of all of
 them, named or not.
@@ -602,20 +602,20 @@ them, named or not.
    * - ``nolock_beats``
      - a beat of a word after the lock bound carries NOLOCK
    * - ``compared_bits``
-     - no more than 1,800 of the 2,000 bits after the lock bound were
-       compared with the recorded data
+     - 90% or fewer of the bits after the lock bound were compared with
+       the recorded data
    * - ``slips``
      - the bits after the lock bound hold a slip
    * - ``locked_beat``
      - no beat of the run is presented without NOLOCK
    * - ``slip_watch``
-     - fewer than 2,000 bits were watched for slips after the first locked
-       beat
+     - fewer bits than those after the lock bound were watched for slips
+       after the first locked beat
    * - ``lock_slips``
      - a sampling instant skips or repeats a channel bit after the first
        locked beat (testbench) or the first lock (model)
    * - ``bit_errors``
-     - more than 5% of the compared bits are wrong
+     - the compared bits have more errors than the lock tests accept
 
 A line under Known issues in the README that begins with a test's make
 target lists the checks waived for that test, each in backquotes as its
