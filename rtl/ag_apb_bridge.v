@@ -49,9 +49,9 @@ module ag_apb_bridge (
   output wire apb_write;
   output wire [DATA_W-1:0] apb_wdata;
   output wire [STRB_W-1:0] apb_strb;
-  input wire regs_ack;
+  input wire regs_ack;  // performed
   input wire [DATA_W-1:0] regs_rdata;
-  input wire regs_err;
+  input wire regs_err;  // refused
   input wire regs_core_ready;
 
   // STATES
@@ -75,6 +75,7 @@ module ag_apb_bridge (
   reg                apb_core_seen;
 
   wire               apb_ack_s;
+  wire               apb_err_s;
   wire               apb_core_seen_s;
   wire               apb_ready_s;
   wire               apb_settled;
@@ -83,6 +84,8 @@ module ag_apb_bridge (
   wire               apb_abort;
 
   // CROSSINGS
+  // Each answer line has its own synchronizer. Only regs_rdata is taken
+  // without one, and the core moves it only with a performed answer.
   ag_sync #(
       .RESET_VALUE(1)
   ) u_ack_sync (
@@ -90,6 +93,15 @@ module ag_apb_bridge (
       .rst_n(presetn),
       .d    (regs_ack),
       .q    (apb_ack_s)
+  );
+
+  ag_sync #(
+      .RESET_VALUE(1)
+  ) u_err_sync (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .d    (regs_err),
+      .q    (apb_err_s)
   );
 
   ag_sync #(
@@ -131,7 +143,7 @@ module ag_apb_bridge (
 
   assign apb_settled = apb_settle[SYNC_N-1];
   assign apb_start   = (apb_state == ST_IDLE) & psel & apb_settled;
-  assign apb_raise   = apb_start & apb_ready_s & ~apb_ack_s;
+  assign apb_raise   = apb_start & apb_ready_s & ~apb_ack_s & ~apb_err_s;
 
   // Abort only on a reset seen SYNC_N edges after the request rose. Such a
   // reset overlapped the high request, so the core answers it with an error
@@ -171,7 +183,7 @@ module ag_apb_bridge (
         end
 
         ST_REQ: begin
-          if (apb_abort) begin
+          if (apb_abort | apb_err_s) begin
             apb_state   <= ST_RESP;
             apb_req_q   <= 1'b0;
             apb_ready_q <= 1'b1;
@@ -180,8 +192,7 @@ module ag_apb_bridge (
             apb_state   <= ST_RESP;
             apb_req_q   <= 1'b0;
             apb_ready_q <= 1'b1;
-            apb_err_q   <= regs_err;
-            apb_rdata_q <= (regs_err | apb_write_q) ? {DATA_W{1'b0}} : regs_rdata;
+            apb_rdata_q <= apb_write_q ? {DATA_W{1'b0}} : regs_rdata;
           end
         end
 

@@ -92,9 +92,9 @@ module ag_regs_access (
   input wire snap_busy;
   input wire [DATA_W-1:0] regs_read;
   // RESPONSE
-  output wire regs_ack;
+  output wire regs_ack;  // performed
   output wire [DATA_W-1:0] regs_rdata;
-  output wire regs_err;
+  output wire regs_err;  // refused
   output wire regs_core_ready;
   // ACCESS
   output wire regs_access;
@@ -153,7 +153,10 @@ module ag_regs_access (
   wire                      regs_req_s;
   reg  [        SYNC_N-1:0] regs_settle;  // edges since reset release
   wire                      regs_settled;
+  wire                      regs_idle;
   wire                      regs_respond;
+  wire                      regs_done;  // performed without error
+  wire                      regs_refuse;
   reg  [       STAGE_N-1:0] regs_go_q;  // access copy, then decode
   reg                       regs_stale_q;  // request predates the reset
   reg  [        ADDR_W-1:0] regs_addr_q;
@@ -224,9 +227,9 @@ module ag_regs_access (
 
   // The synchronized request is current SYNC_N edges after reset. A request
   // that is high by then was raised before or during the reset, so it is
-  // answered with an error and never performed. The core is ready once it
-  // has seen the request low, and from then on it performs every rising
-  // request exactly once.
+  // refused and never performed. The core is ready once it has seen the
+  // request low with no answer left, and from then on it performs every
+  // rising request exactly once.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_settle  <= {SYNC_N{1'b0}};
@@ -234,18 +237,23 @@ module ag_regs_access (
       regs_go_q    <= {STAGE_N{1'b0}};
       regs_stale_q <= 1'b0;
       regs_ack_q   <= 1'b0;
+      regs_err_q   <= 1'b0;
     end else begin
       regs_settle  <= {regs_settle[SYNC_N-2:0], 1'b1};
-      regs_ready_q <= regs_ready_q | (regs_settled & ~regs_req_s);
+      regs_ready_q <= regs_ready_q | (regs_settled & ~regs_req_s & regs_idle);
       regs_go_q    <= {regs_go_q[STAGE_N-2:0], regs_respond};
       regs_stale_q <= regs_respond ? ~regs_ready_q : regs_stale_q;
-      regs_ack_q   <= regs_go_q[STAGE_N-1] | (regs_ack_q & regs_req_s);
+      regs_ack_q   <= regs_done | (regs_ack_q & regs_req_s);
+      regs_err_q   <= regs_refuse | (regs_err_q & regs_req_s);
     end
   end
 
   assign regs_settled = regs_settle[SYNC_N-1];
-  assign regs_respond = regs_settled & regs_req_s & ~|regs_go_q & ~regs_ack_q;
+  assign regs_idle    = ~|regs_go_q & ~regs_ack_q & ~regs_err_q;
+  assign regs_respond = regs_settled & regs_req_s & regs_idle;
   assign regs_access  = regs_go_q[STAGE_N-1] & ~regs_stale_q;
+  assign regs_done    = regs_access & ~regs_error;
+  assign regs_refuse  = regs_go_q[STAGE_N-1] & (regs_stale_q | regs_error);
 
   // Access copy. The bridge holds its fields stable while the request is
   // high, so the copy taken at the answer edge is clean and the decode below
@@ -259,12 +267,12 @@ module ag_regs_access (
     end
   end
 
-  // Response data is held without reset. A core reset clears the acknowledge
-  // but leaves these stable, so the bridge never samples them mid-change.
+  // Read data is loaded only with a performed answer and has no reset. The
+  // bridge may still be taking it after a core reset, so neither the reset
+  // nor the refusal of a stale request may touch it.
   always @(posedge clk) begin
-    if (regs_go_q[STAGE_N-1]) begin
-      regs_rdata_q <= regs_access & ~regs_error ? regs_read : {DATA_W{1'b0}};
-      regs_err_q   <= regs_stale_q | regs_error;
+    if (regs_done) begin
+      regs_rdata_q <= regs_read;
     end
   end
 

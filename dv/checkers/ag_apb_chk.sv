@@ -17,6 +17,10 @@ module ag_apb_chk (
     input logic [31:0] apb_wdata,
     input logic [ 3:0] apb_strb,
     input logic        apb_ack_s,
+    input logic        apb_err_s,
+    input logic        apb_ack_meta,
+    input logic        apb_in_request,
+    input logic [31:0] regs_rdata,
     input logic        apb_ready_s,
     input logic        apb_abort,
     input logic        apb_settled
@@ -66,7 +70,11 @@ module ag_apb_chk (
 
   // FOUR-PHASE REQUEST
   ap_request_after_low_ack :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(apb_req) |-> $past(!apb_ack_s));
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(
+      apb_req
+  ) |-> $past(
+      !apb_ack_s && !apb_err_s
+  ));
 
   ap_request_needs_ready :
   assert property (@(posedge pclk) disable iff (!presetn) $rose(apb_req) |-> $past(apb_ready_s));
@@ -75,7 +83,7 @@ module ag_apb_chk (
   assert property (@(posedge pclk) disable iff (!presetn) $fell(
       apb_req
   ) |-> $past(
-      apb_ack_s || apb_abort
+      apb_ack_s || apb_err_s || apb_abort
   ));
 
   ap_request_payload_stable :
@@ -92,6 +100,20 @@ module ag_apb_chk (
   ap_success_needs_ack :
   assert property (@(posedge pclk) disable iff (!presetn) pready && !pslverr |-> $past(
       apb_ack_s && apb_req
+  ));
+
+  // The bridge may take regs_rdata from the edge at which the first flop of
+  // its acknowledge synchronizer holds the acknowledge in ST_REQ, up to one
+  // edge after it has taken it. Nothing may move it in that window.
+  logic response_window;
+
+  assign response_window = apb_in_request && (apb_ack_meta || apb_ack_s);
+
+  ap_rdata_stable_while_sampled :
+  assert property (@(posedge pclk) disable iff (!presetn) response_window || $past(
+      response_window
+  ) |-> $stable(
+      regs_rdata
   ));
 
   ap_answer_ends_request :

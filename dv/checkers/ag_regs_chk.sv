@@ -107,30 +107,55 @@ module ag_regs_chk (
   };
 
   // FOUR-PHASE ACKNOWLEDGE
+  // regs_ack answers a performed access and regs_err a refused one.
+  logic answered;
+
+  assign answered = regs_ack || regs_err;
+
   ap_ack_rises_after_answer :
-  assert property (@(posedge clk) disable iff (!active) $rose(regs_ack) |-> $past(regs_go));
+  assert property (@(posedge clk) disable iff (!active) $rose(answered) |-> $past(regs_go));
+
+  ap_one_answer :
+  assert property (@(posedge clk) disable iff (!active) !(regs_ack && regs_err));
 
   ap_ack_only_while_requested :
-  assert property (@(posedge clk) disable iff (!active) regs_ack && $past(
-      regs_ack
+  assert property (@(posedge clk) disable iff (!active) answered && $past(
+      answered
   ) |-> $past(
       regs_req_s
   ));
 
   ap_ack_held_while_requested :
-  assert property (@(posedge clk) disable iff (!active) regs_ack && regs_req_s |=> regs_ack);
+  assert property (@(posedge clk) disable iff (!active) answered && regs_req_s |=> $stable(
+      {regs_ack, regs_err}
+  ));
 
   ap_answer_once :
-  assert property (@(posedge clk) disable iff (!active) regs_respond |-> !regs_ack && !regs_busy);
+  assert property (@(posedge clk) disable iff (!active) regs_respond |-> !answered && !regs_busy);
 
   ap_answer_needs_request :
   assert property (@(posedge clk) disable iff (!active) regs_respond |-> regs_req_s);
 
-  ap_response_stable :
-  assert property (@(posedge clk) disable iff (!active) regs_ack && $past(
-      regs_ack
-  ) |-> $stable(
-      {regs_rdata, regs_err}
+  // The bridge takes regs_rdata without a synchronizer, so it moves only
+  // with a performed answer, never with a refusal or a core reset.
+  ap_rdata_only_when_performed :
+  assert property (@(posedge clk) disable iff (!active) $changed(
+      regs_rdata
+  ) |-> $past(
+      regs_access && !regs_error
+  ));
+
+  ap_performed_answer :
+  assert property (@(posedge clk) disable iff (!active) regs_go |=> regs_ack == $past(
+      regs_access && !regs_error
+  ));
+
+  // A stale answer must be over before the bridge can see the core ready.
+  ap_ready_when_idle :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      regs_core_ready
+  ) |-> $past(
+      !answered && !regs_busy
   ));
 
   // The synchronizer resets to one, so its output is a request only once settled.
@@ -147,8 +172,7 @@ module ag_regs_chk (
   assert property (@(posedge clk) disable iff (!active) regs_access |-> regs_core_ready);
 
   ap_stale_request_fails :
-  assert property (@(posedge clk) disable iff (!active)
-      regs_go && regs_stale |=> regs_err && regs_rdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!active) regs_go && regs_stale |=> regs_err);
 
   ap_stale_before_ready :
   assert property (@(posedge clk) disable iff (!active) regs_respond |=> regs_stale == $past(
@@ -157,10 +181,6 @@ module ag_regs_chk (
 
   ap_ready_stays :
   assert property (@(posedge clk) disable iff (!active) regs_core_ready |=> regs_core_ready);
-
-  ap_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!active)
-      regs_ack && regs_err |-> regs_rdata == 32'd0);
 
   // REGISTER CLASSES
   ap_no_static_write_enabled :

@@ -10,6 +10,7 @@ class ag_apb_agent;
   virtual ag_apb_if        vif;
   ag_rng                   rng;
   longint                  half_period_fs;
+  longint                  first_rise_fs;  // 0 for one half period after time zero
   int                      max_idle;  // idle cycles before an access
   int                      timeout_cycles;
   event                    rise;  // pclk rose, port values sampled just before
@@ -37,8 +38,11 @@ class ag_apb_agent;
   endfunction
 
   task run_clock();
+    longint low_fs;
+    low_fs = (first_rise_fs > 0) ? first_rise_fs : half_period_fs;
     forever begin
-      #(half_period_fs);
+      #(low_fs);
+      low_fs = half_period_fs;
       sampled_pready = vif.pready;
       sampled_pslverr = vif.pslverr;
       sampled_prdata = vif.prdata;

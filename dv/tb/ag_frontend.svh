@@ -392,6 +392,8 @@ class ag_frontend;
   bit override_en;  // DCO word from the testbench
   int override_code;
   bit fixed_rate;  // variant A, the ADC ignores dco_word
+  longint fixed_sample_fs;  // sample period in place of the DCO's, 0 when off
+  longint first_edge_fs;  // time of the first rising edge, 0 for the default
   bit log_en;
   int log_codes[$];
   logic [27:0] log_words[$];
@@ -445,7 +447,7 @@ class ag_frontend;
     logic [27:0] word;
     // first edge one period after time zero, behind the reset
     vif.clk = 1'b0;
-    #(period_fs(applied_code) * 4);
+    #(first_edge_fs > 0 ? first_edge_fs : period_fs(applied_code) * 4);
     forever begin
       // SAMPLE BEFORE THE EDGE
       sample.clock_edge = clock_edge + 1;
@@ -485,7 +487,7 @@ class ag_frontend;
 
       // CYCLE THAT STARTS HERE
       cycle.code = applied_code;
-      cycle.period_fs = period_fs(applied_code);
+      cycle.period_fs = fixed_sample_fs > 0 ? fixed_sample_fs : period_fs(applied_code);
       cycle.channel = (channel != null) && (clock_edge >= channel_first_edge);
       cycle.start_fs = cycle.channel ? edge_time_fs - channel_origin_fs : 0;
       cycle.cycle = clock_edge - channel_first_edge;

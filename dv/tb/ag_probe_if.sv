@@ -4,4 +4,7 @@
 interface ag_probe_if;
   logic [109:0] coef_live;  // ag_eq, for the word on cond_word_s3
   logic [127:0] levels_live;  // ag_lvl, for the word on eq_word_s4
+  logic         apb_req;  // ag_apb_bridge request to the core
+  logic         regs_ack;  // core acknowledge of a performed access
+  logic         regs_core_ready;
 endinterface

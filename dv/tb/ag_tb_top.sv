@@ -40,8 +40,11 @@ module ag_tb_top #(
   );
 
   // Synthesis keeps every unit as a module, so these ports also exist in the netlist.
-  assign probe_if.coef_live   = dut.u_eq.eq_coef_live;
-  assign probe_if.levels_live = dut.u_lvl.lvl_levels;
+  assign probe_if.coef_live       = dut.u_eq.eq_coef_live;
+  assign probe_if.levels_live     = dut.u_lvl.lvl_levels;
+  assign probe_if.apb_req         = dut.u_apb_bridge.apb_req;
+  assign probe_if.regs_ack        = dut.u_apb_bridge.regs_ack;
+  assign probe_if.regs_core_ready = dut.u_apb_bridge.regs_core_ready;
 `else
   // Front-end build: no device, the DCO word comes from the testbench.
   assign core_if.adc_en = 1'b0;
@@ -55,6 +58,9 @@ module ag_tb_top #(
   assign axis_if.tuser = '0;
   assign probe_if.coef_live = '0;
   assign probe_if.levels_live = '0;
+  assign probe_if.apb_req = 1'b0;
+  assign probe_if.regs_ack = 1'b0;
+  assign probe_if.regs_core_ready = 1'b0;
 `endif
 
   // TEST

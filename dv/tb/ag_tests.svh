@@ -1481,6 +1481,159 @@ class ag_test_apb_errors extends ag_test;
   endtask
 endclass
 
+// CORE RESET AGAINST THE APB ANSWER
+// The clocks run at the sign-off periods with fixed phases, clk rising at
+// 1,175 + 2,350k ps and pclk at 4,575 + 10,000k ps until the fast part.
+class ag_test_apb_reset_race extends ag_test;
+  localparam longint ClkSampleFs = 587_500;
+  localparam longint ClkFirstFs = 1_175_000;
+  localparam longint PclkFirstFs = 4_575_000;
+  localparam logic [31:0] Pattern = 32'h0A5;
+  localparam longint LowFs[3] = '{2_000_000, 500_000, 6_000_000};
+  localparam int Gaps = 13;  // pclk cycles from the read to the write, 0 to 12
+
+  int trials;
+  int outcomes[string];
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("apb_reset_race", c, a, x, s);
+    env.required_covers = '{
+        "apb_reset_race_read_ok",
+        "apb_reset_race_read_error",
+        "apb_reset_race_write_ok",
+        "apb_reset_race_write_error"
+    };
+  endfunction
+
+  virtual function void configure();
+    env.frontend.fixed_sample_fs = ClkSampleFs;
+    env.frontend.first_edge_fs = ClkFirstFs;
+    env.apb.first_rise_fs = PclkFirstFs;
+  endfunction
+
+  task wait_ready();
+    logic [31:0] value;
+    ag_apb_status_e status;
+    for (int i = 0; i < 50; i++) begin
+      env.read(AG_REG_ID, value, status);
+      if (status == AG_APB_OK) return;
+    end
+    env.check(1'b0, "bridge never answered after the core reset");
+  endtask
+
+  function void count(string name);
+    ag_cover::hit(name);
+    if (outcomes.exists(name)) outcomes[name]++;
+    else outcomes[name] = 1;
+  endfunction
+
+  // A read of ID with rst_n low for low_fs, from delay_fs after the pclk
+  // edge at which the bridge's acknowledge synchronizer takes the
+  // acknowledge, or after the request rises. A write follows, up to four
+  // pclk cycles after the core shows ready for gap below 5, else gap - 5
+  // cycles after the read.
+  task trial(bit from_ack, longint delay_fs, longint low_fs, int gap);
+    logic [31:0] value;
+    logic [31:0] readback;
+    ag_apb_status_e status;
+    ag_apb_status_e first;
+    string where;
+    wait_ready();
+    fork
+      env.read(AG_REG_ID, value, status);
+      begin
+        wait (ag_probe::vif.apb_req);
+        if (from_ack) begin
+          wait (ag_probe::vif.regs_ack);
+          @(env.apb.rise);
+        end
+        #(delay_fs);
+        env.core_reset(low_fs);
+      end
+    join
+    trials++;
+    where = $sformatf(
+        "rst_n %0d fs after the %s for %0d fs",
+        delay_fs,
+        from_ack ? "acknowledge edge" : "request",
+        low_fs
+    );
+
+    // READ OUTCOME
+    if (status == AG_APB_OK) begin
+      env.check(value == AG_ID_VALUE, $sformatf("read of ID returned %h with %s", value, where));
+      count("apb_reset_race_read_ok");
+    end else begin
+      env.check(status == AG_APB_SLVERR && value == 0, $sformatf(
+                "read of ID ended %s with %h, %s", status.name(), value, where));
+      count("apb_reset_race_read_error");
+    end
+
+    // FIRST ACCESS AFTER THE READ
+    env.apb.max_idle = 0;
+    if (gap < 5) wait (ag_probe::vif.regs_core_ready);
+    repeat ((gap < 5 ? gap : gap - 5) + 1) @(env.apb.fall);
+    env.write(AG_REG_INT_ENABLE, Pattern, first);
+    env.apb.max_idle = 3;
+    wait_ready();
+    env.read_ok(AG_REG_INT_ENABLE, readback);
+    if (first == AG_APB_OK) begin
+      env.check(readback == Pattern, $sformatf(
+                "write after the read ended OK, INT_ENABLE reads %h, %s", readback, where));
+      count("apb_reset_race_write_ok");
+    end else begin
+      env.check(
+          first == AG_APB_SLVERR && readback == 0, $sformatf(
+          "write after the read ended %s, INT_ENABLE reads %h, %s", first.name(), readback, where));
+      count("apb_reset_race_write_error");
+    end
+  endtask
+
+  task sweep(string what, bit from_ack, longint span_fs, longint step_fs, bit vary_low);
+    int index;
+    int earlier[string];
+    earlier = outcomes;
+    index   = 0;
+    for (longint delay = 0; delay < span_fs; delay += step_fs) begin
+      trial(from_ack, delay, vary_low ? LowFs[index%3] : LowFs[0], index % Gaps);
+      index++;
+    end
+    $display("INFO %s: %0d trials, reads ok %0d, error %0d, writes ok %0d, error %0d", what, index,
+             outcomes["apb_reset_race_read_ok"] - earlier["apb_reset_race_read_ok"],
+             outcomes["apb_reset_race_read_error"] - earlier["apb_reset_race_read_error"],
+             outcomes["apb_reset_race_write_ok"] - earlier["apb_reset_race_write_ok"],
+             outcomes["apb_reset_race_write_error"] - earlier["apb_reset_race_write_error"]);
+  endtask
+
+  virtual task body();
+    env.time_limit_fs = 64'd2_000_000_000_000;
+    outcomes["apb_reset_race_read_ok"] = 0;
+    outcomes["apb_reset_race_read_error"] = 0;
+    outcomes["apb_reset_race_write_ok"] = 0;
+    outcomes["apb_reset_race_write_error"] = 0;
+
+    // pclk slower than clk
+    trial(1'b1, 2_000_000, 2_000_000, 0);
+    sweep("pclk 100 MHz, from the acknowledge edge", 1'b1, 30_000_000, 100_000, 1'b0);
+    sweep("pclk 100 MHz, from the request", 1'b0, 60_000_000, 250_000, 1'b1);
+
+    // pclk faster than clk
+    env.apb.set_frequency_mhz(600);
+    sweep("pclk 600 MHz, from the acknowledge edge", 1'b1, 6_000_000, 20_000, 1'b0);
+    sweep("pclk 600 MHz, from the request", 1'b0, 25_000_000, 50_000, 1'b1);
+
+    // pclk a little faster than clk
+    env.apb.set_frequency_mhz(450);
+    sweep("pclk 450 MHz, from the acknowledge edge", 1'b1, 7_000_000, 25_000, 1'b0);
+    sweep("pclk 450 MHz, from the request", 1'b0, 30_000_000, 25_000, 1'b1);
+
+    // pclk much slower than clk
+    env.apb.set_frequency_mhz(40);
+    sweep("pclk 40 MHz, from the acknowledge edge", 1'b1, 75_000_000, 250_000, 1'b0);
+    sweep("pclk 40 MHz, from the request", 1'b0, 150_000_000, 500_000, 1'b1);
+  endtask
+endclass
+
 // BER OVER A STRETCH OF THE MILLION BITS
 // One job of the BER target: a preamble of 32 frames, then the counted
 // frames. The Python BER counter aligns and counts the detected bits, and
@@ -1601,6 +1754,7 @@ class ag_test_select;
     ag_test_asym asym;
     ag_test_reset reset;
     ag_test_apb_errors apb_errors;
+    ag_test_apb_reset_race apb_reset_race;
     ag_test_ber ber;
     ag_test_adapt_asym adapt_asym;
     ag_test_adapt_commit adapt_commit;
@@ -1668,6 +1822,10 @@ class ag_test_select;
       "apb_errors": begin
         apb_errors = new(c, a, x, seed);
         return apb_errors;
+      end
+      "apb_reset_race": begin
+        apb_reset_race = new(c, a, x, seed);
+        return apb_reset_race;
       end
       "ber": begin
         ber = new(c, a, x, seed);

@@ -45,7 +45,7 @@ TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
 	lock_random_start lock_random_start_1600 lock_asym lock_after_blank lock_cross_window \
-	timing_rms latency backpressure commit blank asym reset apb_errors \
+	timing_rms latency backpressure commit blank asym reset apb_errors apb_reset_race \
 	adapt_asym adapt_commit adapt_restart \
 	status_counters status_snapshot status_quality status_reset \
 	cov_slip cov_config cov_commit_groups cov_loop_gains
@@ -108,6 +108,7 @@ TB_SEED_blank := 10
 TB_SEED_asym := 12
 TB_SEED_reset := 13
 TB_SEED_apb_errors := 14
+TB_SEED_apb_reset_race := 24
 TB_SEED_slip := 15
 TB_SEED_lock_lost_sync := 16
 TB_SEED_lock_random_start := 17

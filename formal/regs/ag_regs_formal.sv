@@ -155,28 +155,45 @@ module ag_regs_formal #(
   end
 
   // BRIDGE SIDE OF THE HANDSHAKE
-  // The bridge holds a request until it has seen the acknowledge high and
-  // raises the next one once it has seen it low. A presetn drops a request
-  // at any time, and the bridge then raises none for AbandonHold edges.
+  // The bridge holds a request until it has seen an answer high and raises
+  // the next one once it has seen both answers low. A presetn drops a
+  // request at any time, and the bridge then raises none for AbandonHold
+  // edges.
   logic req_q = 1'b0;
   logic ack_q = 1'b0;
+  logic err_q = 1'b0;
   logic [GapW-1:0] low_edges_q = '0;
   logic abandoned_q = 1'b0;
 
   always_ff @(posedge clk) begin
     req_q <= apb_req;
     ack_q <= regs_ack;
+    err_q <= regs_err;
     if (apb_req) low_edges_q <= '0;
     else if (low_edges_q != '1) low_edges_q <= low_edges_q + 1'b1;
-    if (req_q && !apb_req) abandoned_q <= !ack_q;
+    if (req_q && !apb_req) abandoned_q <= !ack_q && !err_q;
     else if (apb_req) abandoned_q <= 1'b0;
   end
 
   always_comb begin
     if (started && !req_q && apb_req) begin
-      assume (!ack_q);
+      assume (!ack_q && !err_q);
       assume (!abandoned_q || low_edges_q >= AbandonHold);
     end
+  end
+
+  // Read data of the latest performed answer, until the next request rises
+  logic held_q = 1'b0;
+  logic [31:0] answer_q = '0;
+  logic ready_q = 1'b0;
+  logic idle_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!req_q && apb_req) held_q <= 1'b0;
+    else if (regs_ack) held_q <= 1'b1;
+    if (regs_ack) answer_q <= regs_rdata;
+    ready_q <= regs_core_ready;
+    idle_q  <= !regs_ack && !regs_err && !(|u_regs.u_access.regs_go_q);
   end
 
   // Edges since the core last performed an access
@@ -215,12 +232,26 @@ module ag_regs_formal #(
   ap_access_spacing :
   assert property (@(posedge clk) !(rst_n && u_regs.regs_access) || since_access_q >= MinSpacing - 1);
 
+  // The bridge takes the read data without a synchronizer, so it holds from
+  // a performed answer until the next request, across any core reset.
+  ap_rdata_held :
+  assert property (@(posedge clk) !held_q || regs_rdata == answer_q);
+
+  ap_one_answer :
+  assert property (@(posedge clk) !(regs_ack && regs_err));
+
+  ap_ready_when_idle :
+  assert property (@(posedge clk) !(rst_n && regs_core_ready && !ready_q) || idle_q);
+
   // COVER
   cp_take_in_busy :
   cover property (@(posedge clk) take_in_busy);
 
   cp_abandon :
   cover property (@(posedge clk) abandon);
+
+  cp_answer_held_over_reset :
+  cover property (@(posedge clk) held_q && !rst_n);
 
   cp_access_at_spacing :
   cover property (@(posedge clk) rst_n && u_regs.regs_access && since_access_q == MinSpacing - 1);
