@@ -245,7 +245,8 @@ number of registers between the unit's input and the signal.
      - 1, 32, 1
      - ``ag_regs``
      - ``ag_apb_bridge``
-     - acknowledge level and the answer, stable while acknowledged
+     - acknowledge levels of a performed and of a refused access, and the
+       read data, which holds from a performed answer to the next one
    * - ``regs_core_ready``
      - 1
      - ``ag_regs``

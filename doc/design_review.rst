@@ -14,7 +14,9 @@ model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
 The review of the first fixes for those two slips gave R47 to R49.
 The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
-gave R50. A sweep of the model outside the test lists gave R51.
+gave R50. A sweep of the model outside the test lists gave R51. A core
+reset against the APB answer, worked through at the sign-off clocks, gave
+R52.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -611,3 +613,24 @@ of them pass.
        ``sweep_1200-seed535-plus4`` and ``sweep_800-seed500-minus4``,
        ``test-model-targets``, ``ap_no_accept_before_ineligible`` in every
        top-level test
+   * - R52
+     - ``clk`` 2.35 ns, ``pclk`` 10 ns, a read of ID. ``rst_n`` falls
+       2 ns after the ``pclk`` edge at which the bridge's acknowledge
+       synchronizer takes the acknowledge and rises 2 ns later. The core
+       leaves reset with the request still high, refuses it as stale and
+       reloads the error flag and zero read data 100 ps before the bridge,
+       which had already seen the first acknowledge, takes them without a
+       synchronizer. In silicon the read can complete without ``pslverr``
+       and with some bits zeroed. At ``pclk`` 450 MHz the core also showed
+       ready before the acknowledge pulse of a stale answer, the bridge took
+       that pulse as the answer to its next request, and writes ended with
+       ``pslverr`` although they were performed.
+     - high
+     - The core answers on ``regs_ack`` (performed) or ``regs_err``
+       (refused), each with its own synchronizer in the bridge. The read
+       data is loaded only with a performed answer and has no reset, so
+       neither a core reset nor a refusal moves it. The core becomes ready
+       only with no answer pending.
+     - ``test-apb_reset_race`` (``rst_n`` swept over the handshake at
+       ``pclk`` 40, 100, 450 and 600 MHz), ``ap_rdata_stable_while_sampled``,
+       ``ap_ready_when_idle``, ``ap_rdata_held`` in ``make formal-regs``

@@ -170,8 +170,9 @@ spread in mind.
 
 The netlist has no latch. Registers without a reset are the data pipelines
 of ``ag_eq`` and ``ag_vit``, the path metrics and survivors of ``ag_vit``
-(cleared synchronously while the block is disabled), the access copy and
-registered decode of ``ag_regs`` and the request fields of the bridge.
+(cleared synchronously while the block is disabled), the access copy,
+registered decode and read data of ``ag_regs`` and the request fields of
+the bridge.
 
 The adaptation adds these groups without reset. Each is read only under a
 control flop that is reset and that the disabled state clears.

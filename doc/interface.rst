@@ -719,8 +719,10 @@ completes normally with extra wait states.
 
 After its reset the core reads its request synchronizer from the third
 ``clk`` edge and becomes ready at that edge if the request is low, five
-``clk`` edges after ``rst_n`` rises. The bridge sees it ready within three
-more ``pclk`` edges. An access that reaches the bridge while it sees the
+``clk`` edges after ``rst_n`` rises. If the request is still high then, the
+core refuses it and becomes ready only after it has seen the request low
+and dropped the refusal. The bridge sees the core ready within three more
+``pclk`` edges. An access that reaches the bridge while it sees the
 core not ready ends with ``pslverr`` and no effect. An access in the first ``pclk`` cycle after
 ``rst_n`` ends may therefore see either outcome, and either is consistent:
 an error means no effect, and a success means it was performed once.
@@ -729,20 +731,34 @@ Crossing rules
 ~~~~~~~~~~~~~~
 
 - The bridge latches the access in its setup phase and raises a request
-  level. It holds address, data, strobes and direction stable until it has
-  seen the acknowledge, completes the APB transfer after seeing the
-  acknowledge high, and raises no new request before it has seen the
-  acknowledge low and the core ready.
-- The core answers every rising request once, with the acknowledge, the
-  read data and the error flag. It holds them until it sees the request
-  low, and then drops the acknowledge.
+  level. Address, data, strobes and direction change only when the bridge
+  raises a request. They have no reset, so a ``presetn`` leaves them
+  stable while the core may still be taking the abandoned request. The
+  bridge completes the APB transfer after it has seen an answer, and it
+  raises no new request before it has seen both answer lines low and the
+  core ready.
+- The core answers every rising request once, on one of two acknowledge
+  levels: ``regs_ack`` when it has performed the access and ``regs_err``
+  when it refuses it. The two are never high together. The core holds its
+  answer until it sees the request low, and then drops it. The bridge has
+  a synchronizer for each of them, and they decide between success and
+  ``pslverr``.
+- ``regs_rdata`` is the only signal that the bridge takes without a
+  synchronizer, at the edge after its synchronizer shows ``regs_ack``. The
+  core loads it with a performed answer only, and it has no reset. It
+  therefore holds from that answer until the core performs the next
+  access, which needs a new request. Neither a core reset nor a refusal
+  moves it, so a read that completes normally returns data from before any
+  reset that overlapped it.
 - The core's request synchronizer resets to one and is read from the third
   ``clk`` edge after the core's reset ends. A request that is high then was
-  raised before or during the reset. The core answers it with an error
-  and never performs it. Once the core has seen the request low it is
-  ready, and it performs every later rising request exactly once.
-- The bridge's acknowledge synchronizer resets to busy (high), so after
-  ``presetn`` it waits for a real low acknowledge.
+  raised before or during the reset. The core refuses it and never
+  performs it. The core is ready once it has seen the request low with no
+  answer pending, and it performs every later rising request exactly once.
+  Because ready waits for the refusal to drop, the bridge never takes a
+  refusal of an earlier request as the answer to its next one.
+- The bridge's answer synchronizers reset to busy (high), so after
+  ``presetn`` it waits for both answers to be low.
 - ``rst_n`` clears a single capture flop in the ``pclk`` domain. That flop
   feeds a two-flop synchronizer without ``rst_n``, so even a one-cycle
   core reset is seen by the bridge, and no flop that the bridge's own logic

@@ -229,6 +229,20 @@ Every run starts the design's registers from random values
        writes while enabled, accesses while the core is in reset, reads of
        COMMIT, CNT_CLEAR and SNAP_CTRL, counter writes with byte strobes,
        and byte strobes.
+   * - ``apb_reset_race``
+     - ``clk`` at 2.35 ns and ``pclk`` at 100, 600, 450 and 40 MHz, with
+       ``clk`` rising at 1,175 + 2,350k ps and ``pclk`` at 4,575 +
+       10,000k ps until the first change of ``pclk``. 3,420 reads of ID,
+       each with a ``rst_n`` pulse of 0.5, 2 or 6 ns swept in steps of 20
+       to 500 ps from the ``pclk`` edge at which the bridge's acknowledge
+       synchronizer takes the acknowledge, or from the rise of the request.
+       The first case is the pulse of 2 ns that starts 2 ns after that
+       edge. Every read ends with ``pslverr`` and zero data or returns ID.
+       A write of INT_ENABLE follows at a varied distance from the read or
+       from the core showing ready, and it either ends with ``pslverr`` and
+       leaves INT_ENABLE at zero or succeeds and leaves the written value.
+       ``ap_rdata_stable_while_sampled`` and ``ap_ready_when_idle`` hold
+       throughout.
    * - ``status_counters``
      - CNT_CLEAR of selected counters, a strobed counter write, COMMIT while
        disabled. A 7,000-bit blank burst after lock: CNT_DEFECT,
@@ -353,6 +367,9 @@ Where two outcomes are both legal, either one is enough.
      - ``reset``
    * - ``apb_read_error``, ``apb_write_error``
      - ``apb_errors``
+   * - ``apb_reset_race_read_ok``, ``apb_reset_race_read_error``,
+       ``apb_reset_race_write_ok``, ``apb_reset_race_write_error``
+     - ``apb_reset_race``
    * - ``stall_cycle``
      - ``e2e_random``, ``latency``, ``backpressure``, ``commit``, ``reset``,
        ``adapt_commit``, ``adapt_restart``
