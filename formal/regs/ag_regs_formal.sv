@@ -156,19 +156,21 @@ module ag_regs_formal #(
 
   // BRIDGE SIDE OF THE HANDSHAKE
   // The bridge holds a request until it has seen an answer high and raises
-  // the next one once it has seen both answers low. A presetn drops a
-  // request at any time, and the bridge then raises none for AbandonHold
-  // edges.
+  // the next one once it has seen both answers low and the core ready, all
+  // sampled at one edge. A presetn drops a request at any time, and the
+  // bridge then raises none for AbandonHold edges.
   logic req_q = 1'b0;
   logic ack_q = 1'b0;
   logic err_q = 1'b0;
+  logic ready_q = 1'b0;
   logic [GapW-1:0] low_edges_q = '0;
   logic abandoned_q = 1'b0;
 
   always_ff @(posedge clk) begin
-    req_q <= apb_req;
-    ack_q <= regs_ack;
-    err_q <= regs_err;
+    req_q   <= apb_req;
+    ack_q   <= regs_ack;
+    err_q   <= regs_err;
+    ready_q <= regs_core_ready;
     if (apb_req) low_edges_q <= '0;
     else if (low_edges_q != '1) low_edges_q <= low_edges_q + 1'b1;
     if (req_q && !apb_req) abandoned_q <= !ack_q && !err_q;
@@ -177,7 +179,7 @@ module ag_regs_formal #(
 
   always_comb begin
     if (started && !req_q && apb_req) begin
-      assume (!ack_q && !err_q);
+      assume (!ack_q && !err_q && ready_q);
       assume (!abandoned_q || low_edges_q >= AbandonHold);
     end
   end
@@ -185,15 +187,13 @@ module ag_regs_formal #(
   // Read data of the latest performed answer, until the next request rises
   logic held_q = 1'b0;
   logic [31:0] answer_q = '0;
-  logic ready_q = 1'b0;
   logic idle_q = 1'b0;
 
   always_ff @(posedge clk) begin
     if (!req_q && apb_req) held_q <= 1'b0;
     else if (regs_ack) held_q <= 1'b1;
     if (regs_ack) answer_q <= regs_rdata;
-    ready_q <= regs_core_ready;
-    idle_q  <= !regs_ack && !regs_err && !(|u_regs.u_access.regs_go_q);
+    idle_q <= !regs_ack && !regs_err && !(|u_regs.u_access.regs_go_q);
   end
 
   // Edges since the core last performed an access
@@ -239,6 +239,16 @@ module ag_regs_formal #(
 
   ap_one_answer :
   assert property (@(posedge clk) !(regs_ack && regs_err));
+
+  ap_no_answer_while_busy :
+  assert property (@(posedge clk) !((|u_regs.u_access.regs_go_q) && (regs_ack || regs_err)));
+
+  ap_one_stage_busy :
+  assert property (@(posedge clk) !(&u_regs.u_access.regs_go_q));
+
+  ap_perform_needs_ready :
+  assert property (@(posedge clk)
+      !((|u_regs.u_access.regs_go_q) && !u_regs.u_access.regs_stale_q) || regs_core_ready);
 
   ap_ready_when_idle :
   assert property (@(posedge clk) !(rst_n && regs_core_ready && !ready_q) || idle_q);
