@@ -1482,15 +1482,15 @@ class ag_test_apb_errors extends ag_test;
 endclass
 
 // CORE RESET AGAINST THE APB ANSWER
-// The clocks run at the sign-off periods with fixed phases, clk rising at
-// 1,175 + 2,350k ps and pclk at 4,575 + 10,000k ps until the fast part.
+// clk runs at 2.35 ns rising at 1,175 + 2,350k ps, and pclk at 100 MHz
+// rises at 4,575 + 10,000k ps until its frequency first changes.
 class ag_test_apb_reset_race extends ag_test;
   localparam longint ClkSampleFs = 587_500;
   localparam longint ClkFirstFs = 1_175_000;
   localparam longint PclkFirstFs = 4_575_000;
   localparam logic [31:0] Pattern = 32'h0A5;
   localparam longint LowFs[3] = '{2_000_000, 500_000, 6_000_000};
-  localparam int Gaps = 13;  // pclk cycles from the read to the write, 0 to 12
+  localparam int Gaps = 13;  // placements of the write after the read
 
   int trials;
   int outcomes[string];
@@ -1631,6 +1631,7 @@ class ag_test_apb_reset_race extends ag_test;
     env.apb.set_frequency_mhz(40);
     sweep("pclk 40 MHz, from the acknowledge edge", 1'b1, 75_000_000, 250_000, 1'b0);
     sweep("pclk 40 MHz, from the request", 1'b0, 150_000_000, 500_000, 1'b1);
+    $display("INFO apb_reset_race: %0d reads with a core reset", trials);
   endtask
 endclass
 
