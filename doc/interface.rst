@@ -742,7 +742,9 @@ Crossing rules
   when it refuses it. The two are never high together. The core holds its
   answer until it sees the request low, and then drops it. The bridge has
   a synchronizer for each of them, and they decide between success and
-  ``pslverr``.
+  ``pslverr``. A request that stays high across a core reset can get
+  ``regs_ack`` before the reset and ``regs_err`` after it. The bridge acts
+  on the first answer it sees.
 - ``regs_rdata`` is the only signal that the bridge takes without a
   synchronizer, at the edge after its synchronizer shows ``regs_ack``. The
   core loads it with a performed answer only, and it has no reset. It
