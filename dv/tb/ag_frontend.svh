@@ -12,6 +12,7 @@ class ag_channel_cfg;
   int unsigned      step_bit;  // first bit at the stepped frequency
   int               step_ppm;  // frequency step from step_bit on, 0 for none
   int unsigned      start_bit;  // channel bit that starts at edge 0
+  int unsigned      start_phase_fs;  // further start before edge 0, below one bit
   ag_vec_t          pairs;  // 8T-8T pairs, +f after the sync of frame f, -f before it
 
   constraint rate_c {rate_mbps inside {800, 1200, 1600};}
@@ -40,6 +41,7 @@ class ag_channel_cfg;
     step_bit = 0;
     step_ppm = 0;
     start_bit = 0;
+    start_phase_fs = 0;
   endfunction
 
   // bit period of the channel notes, in femtoseconds
@@ -49,7 +51,7 @@ class ag_channel_cfg;
 
   // channel start ahead of edge 0
   function longint start_fs();
-    return longint'(start_bit) * bit_fs();
+    return longint'(start_bit) * bit_fs() + longint'(start_phase_fs);
   endfunction
 
   // bit period from step_bit on
@@ -78,7 +80,8 @@ class ag_channel_cfg;
         blank_length
     );
     if (step_ppm != 0) text = {text, $sformatf(" step %0d ppm at bit %0d", step_ppm, step_bit)};
-    if (start_bit != 0) text = {text, $sformatf(" start at bit %0d", start_bit)};
+    if (start_phase_fs != 0) text = {text, $sformatf(" start at %0d fs", start_fs())};
+    else if (start_bit != 0) text = {text, $sformatf(" start at bit %0d", start_bit)};
     if (pairs.size() != 0) begin
       text = {text, " 8T-8T pairs"};
       foreach (pairs[i]) text = {text, $sformatf(" %0d", pairs[i])};

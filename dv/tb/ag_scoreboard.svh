@@ -118,6 +118,16 @@ class ag_scoreboard;
   longint lock_slips;
   longint lock_first_slip_fs;
 
+  // trace of one run for the true-bit checks
+  bit trace_on;
+  int trace_run;
+  longint trace_sample_fs[$];  // variant S, every sampling instant of the run
+  longint trace_word[$];  // word of every compared beat
+  logic [3:0] trace_bits[$];
+  bit trace_nolock[$];
+  longint trace_lock_fs[$];  // presentation times at which NOLOCK changed
+  bit trace_locked[$];
+
   function new(ag_regs_mirror mirror, ag_frontend front);
     regs = mirror;
     frontend = front;
@@ -201,6 +211,7 @@ class ag_scoreboard;
     words[clock_edge] = record;
     measure_timing(record);
     watch_instants(clock_edge, record);
+    trace_instants(record);
     item.kind = ItemWord;
     item.run = run;
     item.clock_edge = clock_edge;
@@ -551,6 +562,7 @@ class ag_scoreboard;
               ));
     end
     if (analysis_on) analyse(beat, record);
+    trace_beat(record.run, record.word, beat.tdata[3:0], beat.tuser[AG_TU_NOLOCK]);
 
     // forget words that no later beat or bit offset can reach
     key = beat.capture - 64;
@@ -682,6 +694,7 @@ class ag_scoreboard;
   endfunction
 
   function void note_locked_beat(longint clock_edge, logic [11:0] tuser);
+    trace_lock(tuser[AG_TU_NOLOCK]);
     if (!lock_watch_on || run != lock_run || lock_seen_edge >= 0 || tuser[AG_TU_NOLOCK]) return;
     lock_seen_edge = clock_edge;
     lock_seen_fs   = frontend.channel_time_fs();
@@ -703,6 +716,42 @@ class ag_scoreboard;
       lock_previous = index;
       lock_instants++;
     end
+  endfunction
+
+  // RUN TRACE
+  // Armed before a run starts. Keeps the sampling instants (variant S),
+  // the bits and NOLOCK of every compared beat by word, and the channel
+  // times at which NOLOCK changed on the presented beats.
+
+  function void start_trace();
+    trace_on  = 1'b1;
+    trace_run = run + 1;
+    trace_sample_fs.delete();
+    trace_word.delete();
+    trace_bits.delete();
+    trace_nolock.delete();
+    trace_lock_fs.delete();
+    trace_locked.delete();
+  endfunction
+
+  function void trace_instants(ag_word_t record);
+    if (!trace_on || record.run != trace_run) return;
+    for (int lane = 0; lane < 4; lane++)
+    trace_sample_fs.push_back(record.channel ? record.start_fs + lane * record.period_fs : -1);
+  endfunction
+
+  function void trace_beat(int beat_run, longint word, logic [3:0] bits, bit nolock);
+    if (!trace_on || beat_run != trace_run) return;
+    trace_word.push_back(word);
+    trace_bits.push_back(bits);
+    trace_nolock.push_back(nolock);
+  endfunction
+
+  function void trace_lock(bit nolock);
+    if (!trace_on || run != trace_run) return;
+    if (trace_locked.size() > 0 && trace_locked[$] == !nolock) return;
+    trace_lock_fs.push_back(frontend.channel_time_fs());
+    trace_locked.push_back(!nolock);
   endfunction
 
   function real timing_rms();

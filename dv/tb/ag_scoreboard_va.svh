@@ -379,6 +379,7 @@ class ag_scoreboard_va extends ag_scoreboard;
             value[5],
             expect_commit
             ));
+    trace_beat(beat.run, word, beat.tdata[3:0], beat.tuser[AG_TU_NOLOCK]);
     if (analysis_on) begin
       if (analysed_run != beat.run) begin
         analysed_run = beat.run;

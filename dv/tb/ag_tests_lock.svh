@@ -357,6 +357,9 @@ class ag_test_select_lock;
     ag_test_va_lock_asym va_asym;
     ag_test_va_lock_after_blank va_after_blank;
     ag_test_lock_cross_window cross_window;
+    ag_test_lock_d3 d3;
+    ag_test_lock_slip_random slip_random;
+    ag_test_va_lock_slip_wiped slip_wiped;
     case (name)
       "lock_random_start": begin
         random_start = new(c, a, x, seed);
@@ -393,6 +396,22 @@ class ag_test_select_lock;
       "va_lock_after_blank": begin
         va_after_blank = new(c, a, x, seed);
         return va_after_blank;
+      end
+      "lock_d3": begin
+        d3 = new(c, a, x, seed);
+        return d3;
+      end
+      "va_lock_d3": begin
+        d3 = new(c, a, x, seed, name, 1'b1);
+        return d3;
+      end
+      "lock_slip_random": begin
+        slip_random = new(c, a, x, seed);
+        return slip_random;
+      end
+      "va_lock_slip_wiped": begin
+        slip_wiped = new(c, a, x, seed);
+        return slip_wiped;
       end
       default: return null;
     endcase
