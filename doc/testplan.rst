@@ -168,6 +168,26 @@ Every run starts the design's registers from random values
        (``cp_cross_window_runner``). The test checks that CTRL.ENABLE rises
        at edge 46, where the model takes the runner-up, then the checks of
        the lock tests.
+   * - ``lock_d3``
+     - 1.6 Gbit/s at 20 dB from -4% and +4%, DCO_INIT 15000, reset
+       coefficients and ADAPT at its reset value, 16,000 bits, four start
+       points each. The channel starts at a point drawn uniformly over one
+       frame from the test seed, and CTRL.ENABLE is performed 25 to 50
+       edges after channel edge 0. From two frames after STATUS first
+       shows both lock flags, the beat of word *n* must carry the NRZI
+       bits of channel instants 4n-3 to 4n with at most 5% errors, with no
+       alignment search. Instant *k* is the channel bit under the DCO
+       instant of sample *k*. A failed run also reports the D from -2 to 8
+       that fits best.
+   * - ``lock_slip_random``
+     - Four runs at 0.8 Gbit/s -4% (DCO_INIT 2500) and two start points at
+       1.6 Gbit/s from -4% and +4%, set up as in ``lock_d3``. Both lock
+       flags must be set for good within 8,000 bits of channel edge 0
+       (STATUS read every four edges, PHASE_LOCK also taken from NOLOCK of
+       every beat). No sample taken while PHASE_LOCK is set may fall on
+       another bit than the one after the bit of the sample before. The
+       beats without NOLOCK carry the bits of D = 3 with at most 5% errors
+       in all and 20% in any 256 bits.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -497,6 +517,18 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
    * - ``va_lock_after_blank``
      - As ``lock_after_blank``, at 1.2 Gbit/s with NCO_INIT at the nominal
        step, with the bits after lock counted as in ``va_lock_1200``.
+   * - ``va_lock_d3``
+     - As ``lock_d3`` at 1.55 Gbit/s with NCO_INIT at the nominal step, the
+       +4% runs on NCO_INIT as in ``va_lock_1550``. Instant *k* is the
+       channel bit under the model's NCO position of channel sample *k*.
+   * - ``va_lock_slip_wiped``
+     - The checks of ``lock_slip_random`` on four runs at 0.8 Gbit/s -4%
+       (NCO_INIT 0x8000) and two at 1.55 Gbit/s -4%, channel samples as in
+       ``va_lock_d3``. In the 0.8 Gbit/s runs 30 bits at zero amplitude,
+       from six bits ahead of it, wipe out the first sync after word 0, or
+       the next one if the first starts within 16 bits of word 0, where it
+       may go unseen. The burst is placed from the planned enable edge, and
+       the test checks from word 0 that it lies over that sync.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
        then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655
@@ -735,6 +767,14 @@ Decisions
   scenario, searched over 49 positions on the first 512 bits, as a BER
   counter aligns on the data. A slip is any later change of the instant to
   bit mapping.
+- The true-bit tests (``lock_d3``, ``va_lock_d3``, ``lock_slip_random``,
+  ``va_lock_slip_wiped``) search no alignment, so a run whose equalizer
+  settles off centre fails. Each failed check of theirs prints one line,
+  ``CHECK-FAIL`` followed by the test, channel seed, start, offset and
+  check (for example ``lock_d3-seed8101-start1059962009fs-plus4-d3``), so
+  a known failure can be named alone. The checks are ``d3``,
+  ``lock-time``, ``slips`` and ``d3-locked``, and ``enable`` and ``wipe``
+  for the scenario itself.
 - The status tests compare registers with the model's register trace,
   which gives every register as read after each edge of a run. An APB
   access is performed at an edge that the testbench knows only to within

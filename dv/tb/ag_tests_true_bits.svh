@@ -21,6 +21,7 @@ class ag_test_true_bits extends ag_test;
   localparam int PollEdges = 4;
   localparam int WipeBits = 30;
   localparam int WipeLead = 6;  // wiped bits ahead of the sync
+  localparam int SyncMargin = 16;  // a sync this close after word 0 may be unseen
   localparam int TopRateMbps = 1550;  // variant A
 
   bit want_variant_a;
@@ -38,6 +39,7 @@ class ag_test_true_bits extends ag_test;
   longint word_bit;  // first sample of word 0
   longint sample_bit[$];  // absolute channel bit of every sample of the run
   longint sample_fs[$];
+  real sample_error[$];  // from the centre of its bit, in T
   longint status_bit[$];
   bit status_locked[$];
   longint first_lock_bit;  // both flags first read set
@@ -48,6 +50,8 @@ class ag_test_true_bits extends ag_test;
   longint watched;
   longint slips;
   longint first_slip_bit;
+  real error_sum;  // timing error of the samples under PHASE_LOCK
+  real error_square;
   longint locked_bits;
   longint locked_errors;
   longint worst_window;
@@ -195,16 +199,16 @@ class ag_test_true_bits extends ag_test;
     return env.scoreboard.words[env.scoreboard.run_first_edge[env.scoreboard.run]].start_fs;
   endfunction
 
-  // A blank of WipeBits over the first sync after word 0, placed from the
-  // planned enable edge at the nominal sample rate and checked once the
-  // run has started.
+  // A blank of WipeBits over the first sync that starts SyncMargin bits or
+  // more after word 0. It is placed from the planned enable edge at the
+  // nominal sample rate, and checked once the run has started.
   function void wipe_first_sync(int init);
     longint period;
     longint first;
     longint sync;
     period = want_variant_a ? 625000 : ag_frontend::period_fs(init);
     first = (4 * (target_edge - 1) * period + cfg.start_fs()) / cfg.bit_fs();
-    sync = (first + FrameBits - 1) / FrameBits * FrameBits;
+    sync = (first + SyncMargin + FrameBits - 1) / FrameBits * FrameBits;
     cfg.blank_start = int'(sync - WipeLead);
     cfg.blank_length = WipeBits;
   endfunction
@@ -214,7 +218,7 @@ class ag_test_true_bits extends ag_test;
     longint sync;
     first = word_bit + longint'(cfg.start_bit);
     sync  = longint'(cfg.blank_start) + WipeLead;
-    check_run(first <= sync && sync - FrameBits < first, "wipe", $sformatf(
+    check_run(first <= sync && sync - FrameBits < first + SyncMargin, "wipe", $sformatf(
               "word 0 at channel bit %0d, the wiped sync at bit %0d is not the first after it",
               first,
               sync
@@ -228,11 +232,19 @@ class ag_test_true_bits extends ag_test;
     board = env.scoreboard;
     sample_bit.delete();
     sample_fs.delete();
+    sample_error.delete();
     if (want_variant_a) return model_samples();
     foreach (board.trace_sample_fs[k]) begin
-      sample_fs.push_back(board.trace_sample_fs[k]);
-      sample_bit.push_back(board.trace_sample_fs[k] < 0 ? -1 : env.channel.bit_at(
-                           board.trace_sample_fs[k]));
+      longint time_fs;
+      time_fs = board.trace_sample_fs[k];
+      sample_fs.push_back(time_fs);
+      if (time_fs < 0) begin
+        sample_bit.push_back(-1);
+        sample_error.push_back(0.0);
+        continue;
+      end
+      sample_bit.push_back(env.channel.bit_at(time_fs));
+      sample_error.push_back(env.channel.position_bits(real'(time_fs)) - sample_bit[$] - 0.5);
     end
     check_run(sample_bit.size() > 0, "samples", "no sampling instant recorded");
     return sample_bit.size() > 0;
@@ -257,6 +269,7 @@ class ag_test_true_bits extends ag_test;
       time_fs = (4.0 * real'(enable_edge() - 1) + real'(result[i]) / 16384.0) * 625000.0;
       sample_fs.push_back(longint'(time_fs));
       sample_bit.push_back(longint'($floor(env.channel.position_bits(time_fs))));
+      sample_error.push_back(env.channel.position_bits(time_fs) - sample_bit[$] - 0.5);
     end
     return 1'b1;
   endfunction
@@ -336,6 +349,8 @@ class ag_test_true_bits extends ag_test;
     watched = 0;
     slips = 0;
     first_slip_bit = -1;
+    error_sum = 0.0;
+    error_square = 0.0;
     change = 0;
     changes = board.trace_lock_fs.size();
     phase_lock = 1'b0;
@@ -348,6 +363,8 @@ class ag_test_true_bits extends ag_test;
       locked = phase_lock && sample_bit[k] >= 0;
       if (k > 0 && locked && previous_locked) begin
         watched++;
+        error_sum += sample_error[k];
+        error_square += sample_error[k] * sample_error[k];
         if (sample_bit[k] != sample_bit[k-1] + 1) begin
           slips++;
           if (first_slip_bit < 0) first_slip_bit = sample_bit[k] - longint'(cfg.start_bit);
@@ -403,6 +420,8 @@ class ag_test_true_bits extends ag_test;
   function void report_run(int init);
     string rate;
     string best_rate;
+    real   rms;
+    rms = (watched > 0) ? $sqrt(error_square / watched) : 0.0;
     rate = percent(delay_errors[Delay], delay_bits[Delay]);
     best_rate = percent(delay_errors[best_delay], delay_bits[best_delay]);
     $display("INFO %s: %s, %s %0d, enable at edge %0d (planned %0d), word 0 at bit %0d", run_name,
@@ -415,6 +434,13 @@ class ag_test_true_bits extends ag_test;
              best_rate);
     $display("INFO %s: %0d slips in %0d samples under PHASE_LOCK, the first at bit %0d", run_name,
              slips, watched, first_slip_bit);
+    if (watched > 0)
+      $display(
+          "INFO %s: timing error under PHASE_LOCK, mean %0.4f T, RMS %0.4f T",
+          run_name,
+          error_sum / watched,
+          rms
+      );
     $display("INFO %s: %0d errors in %0d bits without NOLOCK (%s), worst window %0d at bit %0d",
              run_name, locked_errors, locked_bits, percent(locked_errors, locked_bits),
              worst_window, worst_window_bit);
@@ -422,6 +448,7 @@ class ag_test_true_bits extends ag_test;
 
   // CHECKS
   function void judge();
+    bit locked_good;
     if (check_delay) begin
       check_run(first_lock_bit >= 0, "d3", "both lock flags never read set, D not checked");
       if (first_lock_bit >= 0)
@@ -455,22 +482,17 @@ class ag_test_true_bits extends ag_test;
                 watched,
                 first_slip_bit
                 ));
+    locked_good = locked_errors * 100 <= locked_bits * ErrorPercent &&
+        worst_window * 100 <= WindowBits * WindowPercent;
     if (locked_bits > 0)
-      check_run(
-          locked_errors * 100 <= locked_bits * ErrorPercent &&
-                    worst_window * 100 <= WindowBits * WindowPercent,
-          "d3-locked", $sformatf(
-          {
-            "%0d errors in %0d bits of beats without NOLOCK at D = %0d, ",
-            "%0d in the %0d bits from bit %0d"
-          },
-          locked_errors,
-          locked_bits,
-          Delay,
-          worst_window,
-          WindowBits,
-          worst_window_bit
-          ));
+      check_run(locked_good, "d3-locked", $sformatf(
+                "%0d errors in %0d bits without NOLOCK at D = 3, %0d in the %0d bits from bit %0d",
+                locked_errors,
+                locked_bits,
+                worst_window,
+                WindowBits,
+                worst_window_bit
+                ));
   endfunction
 
   function void summary();
@@ -481,8 +503,9 @@ class ag_test_true_bits extends ag_test;
   endtask
 endclass
 
-// D = 3 AFTER LOCK, VARIANT S
-// 1.6 Gbit/s from -4% and +4%, reset coefficients, both loops adapting.
+// D = 3 AFTER LOCK
+// The top rate of the variant from -4% and +4%, reset coefficients, both
+// loops adapting.
 class ag_test_lock_d3 extends ag_test_true_bits;
   localparam int RateMbps = 1600;
   localparam int Starts = 4;

@@ -118,7 +118,7 @@ TB_SEED_lock_asym := 18
 TB_SEED_lock_after_blank := 19
 TB_SEED_lock_cross_window := 73
 TB_SEED_lock_d3 := 81
-TB_SEED_lock_slip_random := 82
+TB_SEED_lock_slip_random := 84
 TB_SEED_adapt_asym := 21
 TB_SEED_adapt_commit := 22
 TB_SEED_adapt_restart := 23
@@ -155,8 +155,8 @@ TB_SEED_va_lock_random_start := 56
 TB_SEED_va_lock_random_start_1550 := 72
 TB_SEED_va_lock_asym := 57
 TB_SEED_va_lock_after_blank := 58
-TB_SEED_va_lock_d3 := 83
-TB_SEED_va_lock_slip_wiped := 84
+TB_SEED_va_lock_d3 := 85
+TB_SEED_va_lock_slip_wiped := 90
 
 TB_JOBS ?= 2
 
