@@ -14,8 +14,11 @@ class ag_test_true_bits extends ag_test;
   localparam int LastDelay = 8;
   localparam int LeastBits = 2000;  // fewest bits for a verdict on D
   localparam int ErrorPercent = 5;
+  // A window of shifted bits shows about 55% errors. The first window after
+  // PHASE_LOCK rises can reach 30% on a run that then holds D = 3, so the
+  // bound lies between the two.
   localparam int WindowBits = 256;
-  localparam int WindowPercent = 20;
+  localparam int WindowPercent = 40;
   localparam int FirstEnable = 25;  // edges after channel edge 0
   localparam int LastEnable = 50;
   localparam int PollEdges = 4;

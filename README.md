@@ -156,7 +156,7 @@ the build, and the test runner reads this list.
 - `test-model-targets` 1 of 200 cases misses: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test.
 - `test-lock_d3` In 3 of 8 runs the beats after lock carry the channel bits of D = 4 or D = 2 instead of D = 3, at about 1% errors, to the end of the run, while the sampling instants stay centred on the bits (mean timing error within 0.03 T). The shift therefore lies behind the sampler, as from an equalizer adapted one tap off centre. Failed checks: `lock_d3-seed8100-start340745379fs-minus4-d3`, `lock_d3-seed8101-start1059962009fs-plus4-d3` and `lock_d3-seed8102-start251748613fs-plus4-d3`.
 - `test-va_lock_d3` The same in 4 of 8 runs at 1.55 Gbit/s (D = 2 or D = 4): `va_lock_d3-seed8500-start437719703fs-plus4-d3`, `va_lock_d3-seed8501-start205178608fs-plus4-d3`, `va_lock_d3-seed8502-start151298587fs-minus4-d3` and `va_lock_d3-seed8503-start1128673125fs-plus4-d3`.
-- `test-lock_slip_random` In 4 of 8 runs, at 0.8 and 1.6 Gbit/s, the beats without NOLOCK carry the bits of D = 2 or D = 4, for the cause given under `test-lock_d3`: `lock_slip_random-seed8401-start163835160fs-minus4-d3-locked`, `lock_slip_random-seed8402-start1679033724fs-minus4-d3-locked`, `lock_slip_random-seed8404-start475288248fs-minus4-d3-locked` and `lock_slip_random-seed8404-start326268389fs-plus4-d3-locked`. No run of this test slips under PHASE_LOCK.
+- `test-lock_slip_random` At 1.6 Gbit/s +4%, seed 12704 slips 11 times with PHASE_LOCK set from bit 7,855, as phase lock rises, keeps both flags set only from bit 10,827, and then passes the bits of D = 4 without NOLOCK (`lock_slip_random-seed12704-start966081842fs-plus4-lock-time`, `-slips` and `-d3-locked`).
 - `test-va_lock_slip_wiped` With the first sync wiped out at 0.8 Gbit/s -4%, seed 9000 reads both lock flags set at bit 6,649, slips three times from bit 6,894 with PHASE_LOCK set, passes 37% wrong bits without NOLOCK, and keeps both flags set only from bit 9,237 (`va_lock_slip_wiped-seed9000-start2389752452fs-minus4-lock-time`, `-slips` and `-d3-locked`). Seed 9002 locks at bit 8,999 without a slip (`va_lock_slip_wiped-seed9002-start2368107697fs-minus4-lock-time`).
 - Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
