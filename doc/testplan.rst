@@ -187,8 +187,8 @@ Every run starts the design's registers from random values
        every beat). No sample taken while PHASE_LOCK is set may fall on
        another bit than the one after the bit of the sample before. The
        beats without NOLOCK carry the bits of D = 3 with at most 5% errors
-       in all and 40% in any 256 bits. A shifted stretch shows about 55%,
-       and the first 256 bits after phase lock rises up to 30%.
+       in all and 40% in any 256 bits. A shifted stretch shows about 55%
+       errors, and the first 256 bits after phase lock can show up to 30%.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
