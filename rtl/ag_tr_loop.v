@@ -14,6 +14,7 @@ module ag_tr_loop (
     tr_perr_s3,
     tr_defect_s3,
     tr_marker_s3,
+    tr_freq_lock,
     tr_phase_lock,
     tr_phase_acquired,
     tr_phase_settled,
@@ -34,6 +35,8 @@ module ag_tr_loop (
   parameter integer VARIANT = AG_VARIANT_S;
 
   localparam integer PERR_W = 6;
+  localparam signed [PERR_W-1:0] PERR_ACQUIRE = 6'sd4;  // clip before phase lock
+  localparam signed [PERR_W-1:0] PERR_LOCKED = 6'sd2;  // clip in phase lock
   localparam integer SPAN_W = 12;
   localparam integer ACC_W = 32;  // signed sums, 16 fraction bits below a code
   localparam integer FRAC_BITS = 16;
@@ -60,6 +63,7 @@ module ag_tr_loop (
   input wire [PERR_W-1:0] tr_perr_s3;
   input wire tr_defect_s3;
   input wire tr_marker_s3;
+  input wire tr_freq_lock;
   input wire tr_phase_lock;
   input wire tr_phase_acquired;
   input wire tr_phase_settled;
@@ -79,11 +83,8 @@ module ag_tr_loop (
   reg  [4*AG_GAIN_W-1:0] tr_gain_q;
   wire [4*AG_GAIN_W-1:0] tr_gain_s3;
   wire                   tr_gain_load;
-  wire                   tr_acq_locked;
   wire [  AG_GAIN_W-1:0] tr_kp_acq_s3;
   wire [  AG_GAIN_W-1:0] tr_ki_acq_s3;
-  wire [  AG_GAIN_W-1:0] tr_kp_locked_s3;
-  wire [  AG_GAIN_W-1:0] tr_ki_locked_s3;
   wire [  AG_GAIN_W-1:0] tr_kp_trk_s3;
   wire [  AG_GAIN_W-1:0] tr_ki_trk_s3;
   wire [  AG_GAIN_W-1:0] tr_kp_mid_s3;
@@ -98,34 +99,39 @@ module ag_tr_loop (
   assign tr_kp_trk_s3 = tr_gain_s3[AG_LG_KP_TRK+:AG_GAIN_W];
   assign tr_ki_trk_s3 = tr_gain_s3[AG_LG_KI_TRK+:AG_GAIN_W];
 
-  // Locked acquisition gear, half the acquisition gains
-  assign tr_kp_locked_s3 = (&tr_kp_acq_s3) ? tr_kp_acq_s3 : tr_kp_acq_s3 + 1'b1;
-  assign tr_ki_locked_s3 = (&tr_ki_acq_s3) ? tr_ki_acq_s3 : tr_ki_acq_s3 + 1'b1;
-
   // Middle gear, twice the tracking gains
   assign tr_kp_mid_s3 = (tr_kp_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_kp_trk_s3 : tr_kp_trk_s3 - 1'b1;
   assign tr_ki_mid_s3 = (tr_ki_trk_s3 == {AG_GAIN_W{1'b0}}) ? tr_ki_trk_s3 : tr_ki_trk_s3 - 1'b1;
 
-  // Phase lock is the flag registered after the previous word, like the good count behind
-  // the other gears. The locked gear and the middle gear then pass the same two muxes, so
-  // the select adds no level to the shift amounts. Variant A keeps the full gains.
-  assign tr_acq_locked = (VARIANT == AG_VARIANT_S) && tr_phase_lock;
-
-  assign tr_kp_s3 = !tr_phase_acquired ? (tr_acq_locked ? tr_kp_locked_s3 : tr_kp_acq_s3)
+  assign tr_kp_s3 = !tr_phase_acquired ? tr_kp_acq_s3
       : tr_phase_settled ? tr_kp_trk_s3 : tr_kp_mid_s3;
-  assign tr_ki_s3 = !tr_phase_acquired ? (tr_acq_locked ? tr_ki_locked_s3 : tr_ki_acq_s3)
+  assign tr_ki_s3 = !tr_phase_acquired ? tr_ki_acq_s3
       : tr_phase_settled ? tr_ki_trk_s3 : tr_ki_mid_s3;
 
   // PROPORTIONAL AND INTEGRAL TERMS
-  wire signed [ACC_W-1:0] tr_perr_wide_s3;
-  wire signed [ACC_W-1:0] tr_prop_s3;
-  wire signed [ACC_W-1:0] tr_intg_s3;
-  reg                     tr_valid_s4;
-  reg                     tr_defect_s4;
-  reg signed  [ACC_W-1:0] tr_prop_s4;
-  reg signed  [ACC_W-1:0] tr_intg_s4;
+  wire                     tr_perr_clip_s3;
+  wire signed [PERR_W-1:0] tr_perr_limit_s3;
+  wire                     tr_perr_high_s3;
+  wire                     tr_perr_low_s3;
+  wire signed [PERR_W-1:0] tr_perr_loop_s3;
+  wire signed [ ACC_W-1:0] tr_perr_wide_s3;
+  wire signed [ ACC_W-1:0] tr_prop_s3;
+  wire signed [ ACC_W-1:0] tr_intg_s3;
+  reg                      tr_valid_s4;
+  reg                      tr_defect_s4;
+  reg signed  [ ACC_W-1:0] tr_prop_s4;
+  reg signed  [ ACC_W-1:0] tr_intg_s4;
 
-  assign tr_perr_wide_s3 = $signed({{(ACC_W - PERR_W) {tr_perr_s3[PERR_W-1]}}, tr_perr_s3});
+  // Variant S clips the word error from frequency lock to the second good sync, tighter in
+  // phase lock. The flags are registered after the previous word, so the clip sits ahead of
+  // the shifters on a path that starts at flops.
+  assign tr_perr_clip_s3 = (VARIANT == AG_VARIANT_S) && tr_freq_lock && !tr_phase_acquired;
+  assign tr_perr_limit_s3 = tr_phase_lock ? PERR_LOCKED : PERR_ACQUIRE;
+  assign tr_perr_high_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) > tr_perr_limit_s3);
+  assign tr_perr_low_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) < -tr_perr_limit_s3);
+  assign tr_perr_loop_s3 = tr_perr_high_s3 ? tr_perr_limit_s3
+      : tr_perr_low_s3 ? -tr_perr_limit_s3 : tr_perr_s3;
+  assign tr_perr_wide_s3 = {{(ACC_W - PERR_W) {tr_perr_loop_s3[PERR_W-1]}}, tr_perr_loop_s3};
   assign tr_prop_s3 = (tr_perr_wide_s3 <<< P_BASE) >>> tr_kp_s3;
   assign tr_intg_s3 = (tr_perr_wide_s3 <<< G_BASE) >>> tr_ki_s3;
 

@@ -206,7 +206,10 @@ class TimingLoop:
     captured the word on adc_data.
     """
 
-    LOCKED_ACQ_STEP = 1  # acquisition shifts added in phase lock
+    # Word error limits from frequency lock to the second good sync, before
+    # phase lock and in phase lock. Zero takes the whole error.
+    ACQUIRE_CLIP = 4
+    LOCKED_CLIP = 2
 
     def __init__(
         self,
@@ -648,7 +651,8 @@ class TimingLoop:
 
         # Loop step with the gear chosen by plock and good before this word
         kp, ki = self.gear_shifts(plock_before, good_before)
-        result = self._loop_step(phase_error, defect, due, kp, ki)
+        loop_error = self.loop_error(phase_error, flock_before, plock_before, good_before)
+        result = self._loop_step(loop_error, defect, due, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value,
         # because a false confirmation can leave it outside the sync window.
@@ -669,18 +673,22 @@ class TimingLoop:
         )
         return result
 
+    def loop_error(self, phase_error, flock, plock, good):
+        """Word error that the loop filter takes, with the flags and good
+        before the word. From frequency lock to the second good sync the
+        acquisition gains stay on, and a clip keeps a run of noisy words
+        from walking the phase to a bit edge while the integrator still
+        pulls in. Phase lock needs less pull, so its limit is tighter."""
+        limit = self.LOCKED_CLIP if plock else self.ACQUIRE_CLIP
+        if limit and flock and good < ACQUIRED_GOOD:
+            return _clampw(phase_error, -limit, limit)
+        return phase_error
+
     def gear_shifts(self, plock, good):
         """KP and KI shifts of the live gain word for plock and good."""
         if good < ACQUIRED_GOOD:
             kp = (self.gain >> C.LG_KP_ACQ) & 0xF
             ki = (self.gain >> C.LG_KI_ACQ) & 0xF
-
-            # Halved acquisition gains from phase lock to the second good sync.
-            # At 0.8 Gbit/s a DCO code is twice the step it is at 1.6 Gbit/s,
-            # and the full gains let the phase noise cross a bit edge.
-            if plock:
-                kp = min(kp + self.LOCKED_ACQ_STEP, 15)
-                ki = min(ki + self.LOCKED_ACQ_STEP, 15)
             return kp, ki
         kp = (self.gain >> C.LG_KP_TRK) & 0xF
         ki = (self.gain >> C.LG_KI_TRK) & 0xF
@@ -754,7 +762,8 @@ class NcoLoop(TimingLoop):
     the results of TimingLoop. "dco" holds the step, as SNAP_DCO reads it.
     """
 
-    LOCKED_ACQ_STEP = 0  # halving raises the RMS timing error at 0.8 Gbit/s
+    ACQUIRE_CLIP = 0  # variant A takes the whole word error
+    LOCKED_CLIP = 0
 
     def __init__(
         self,

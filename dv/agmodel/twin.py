@@ -184,9 +184,10 @@ class RealSync(timing.TimingLoop):
 
 
 class RealSyncA(RealSync):
-    """Variant A keeps the full acquisition gains in phase lock."""
+    """Variant A takes the whole word error in every gear."""
 
-    LOCKED_ACQ_STEP = timing.NcoLoop.LOCKED_ACQ_STEP
+    ACQUIRE_CLIP = timing.NcoLoop.ACQUIRE_CLIP
+    LOCKED_CLIP = timing.NcoLoop.LOCKED_CLIP
 
 
 def crossing_score(fraction):
@@ -340,7 +341,8 @@ class Twin:
         # sync detector and lock
         event, flock_before, plock_before, good_before = self.sync.detect(positions, score, defect)
         kp, ki = self.sync.gains(plock_before, good_before)
-        result = self._loop(phase_error, defect, event, kp, ki)
+        loop_error = self.sync.loop_error(phase_error, flock_before, plock_before, good_before)
+        result = self._loop(loop_error, defect, event, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value
         if flock_before and not self.sync.flock:

@@ -55,6 +55,8 @@ bind ag_tr ag_tr_chk #(
     .tr_gain_s3         (u_loop.tr_gain_s3),
     .tr_kp_s3           (u_loop.tr_kp_s3),
     .tr_ki_s3           (u_loop.tr_ki_s3),
+    .tr_perr_s3         (tr_perr_s3),
+    .tr_perr_loop_s3    (u_loop.tr_perr_loop_s3),
     .tr_time            (u_sync.tr_time_q),
     .tr_defect_s3       (tr_defect_s3),
     .tr_pair_s3         (tr_pair_s3),

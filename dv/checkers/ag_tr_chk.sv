@@ -55,6 +55,8 @@ module ag_tr_chk #(
     input logic [15:0] tr_gain_s3,
     input logic [3:0] tr_kp_s3,
     input logic [3:0] tr_ki_s3,
+    input logic [5:0] tr_perr_s3,
+    input logic [5:0] tr_perr_loop_s3,
     input logic signed [TIME_W-1:0] tr_time,
     input logic tr_defect_s3,
     input logic tr_pair_s3,
@@ -332,30 +334,44 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active) tr_phase_acquired |-> tr_phase_lock);
 
   // LOOP GEARS
-  // The shift amounts of a word follow phase lock and the good count before it.
+  // The shift amounts of a word follow the good count before it.
   int kp_acq;
   int ki_acq;
   int kp_trk;
   int ki_trk;
-  int locked_step;
   bit gear_word;
 
   assign kp_acq = int'(tr_gain_s3[AG_LG_KP_ACQ+:AG_GAIN_W]);
   assign ki_acq = int'(tr_gain_s3[AG_LG_KI_ACQ+:AG_GAIN_W]);
   assign kp_trk = int'(tr_gain_s3[AG_LG_KP_TRK+:AG_GAIN_W]);
   assign ki_trk = int'(tr_gain_s3[AG_LG_KI_TRK+:AG_GAIN_W]);
-  assign locked_step = (VARIANT == AG_VARIANT_S) ? 1 : 0;
   assign gear_word = regs_enable && tr_valid_s3;
 
   ap_gear_acquisition :
   assert property (@(posedge clk) disable iff (!active)
-      gear_word && !tr_phase_lock |-> int'(tr_kp_s3) == kp_acq && int'(tr_ki_s3) == ki_acq);
+      gear_word && !tr_phase_acquired |-> int'(tr_kp_s3) == kp_acq && int'(tr_ki_s3) == ki_acq);
 
-  ap_gear_locked_acquisition :
+  // WORD ERROR CLIP
+  // From frequency lock to the second good sync variant S clips the word error to
+  // +-4 before phase lock and to +-2 in phase lock.
+  int perr;
+  int perr_loop;
+  int perr_limit;
+  bit perr_clip;
+
+  assign perr = int'($signed(tr_perr_s3));
+  assign perr_loop = int'($signed(tr_perr_loop_s3));
+  assign perr_limit = tr_phase_lock ? 2 : 4;
+  assign perr_clip = (VARIANT == AG_VARIANT_S) && tr_freq_lock && !tr_phase_acquired;
+
+  ap_word_error_clipped :
   assert property (@(posedge clk) disable iff (!active)
-      gear_word && tr_phase_lock && !tr_phase_acquired
-      |-> int'(tr_kp_s3) == ((kp_acq + locked_step > 15) ? 15 : kp_acq + locked_step)
-      && int'(tr_ki_s3) == ((ki_acq + locked_step > 15) ? 15 : ki_acq + locked_step));
+      gear_word && perr_clip
+      |-> perr_loop == ((perr > perr_limit) ? perr_limit : (perr < -perr_limit) ? -perr_limit : perr));
+
+  ap_word_error_whole :
+  assert property (@(posedge clk) disable iff (!active)
+      gear_word && !perr_clip |-> perr_loop == perr);
 
   ap_gear_middle :
   assert property (@(posedge clk) disable iff (!active)
@@ -789,6 +805,14 @@ module ag_tr_chk #(
   cp_locked_acquisition_gains :
   cover property (@(posedge clk) disable iff (!active)
       gear_word && tr_phase_lock && !tr_phase_acquired);
+
+  cp_word_error_clipped_in_acquisition :
+  cover property (@(posedge clk) disable iff (!active)
+      gear_word && perr_clip && !tr_phase_lock && (perr > 4 || perr < -4));
+
+  cp_word_error_clipped_in_phase_lock :
+  cover property (@(posedge clk) disable iff (!active)
+      gear_word && perr_clip && tr_phase_lock && (perr > 2 || perr < -2));
 
   cp_tracking_gains :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_phase_settled));

@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
-from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
+from agmodel.timing import NcoLoop, PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -1173,63 +1173,65 @@ def test_tracking_gains_from_six_good_syncs(good):
     assert loop.integrator == BASE + 3 * (1 << 7)  # KI_TRK = 9
 
 
-@pytest.mark.parametrize("good", [0, 1])
-def test_halved_acquisition_gains_in_phase_lock_below_two_good_syncs(good):
-    loop = _locked(good)
-    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 16  # KP_ACQ + 1 = 4
-    assert loop.integrator == BASE + 3 * (1 << 11)  # KI_ACQ + 1 = 5
-
-
-@pytest.mark.parametrize("good", [0, 1])
-def test_full_acquisition_gains_in_frequency_lock_alone(good):
-    loop = _locked(good, plock=0)
-    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
-    assert loop.integrator == BASE + 3 * (1 << 12)
-
-
 @pytest.mark.parametrize(
-    "loop_gain, kp, ki",
+    "plock, good, word, error, loop_error",
     [
-        (0xE, 15, 1),  # KP_ACQ = 14, KI_ACQ = 0
-        (0xF, 15, 1),  # KP_ACQ = 15 stays
-        (0xF0, 1, 15),  # KI_ACQ = 15 stays
-        (0xDF, 15, 14),  # KP_ACQ = 15, KI_ACQ = 13
+        (0, 0, [-5, 5, -30, 5], 7, 4),
+        (0, 0, [5, -10, 30, 30], 3, 3),
+        (1, 0, [5, -10, 30, 30], 3, 2),
+        (1, 1, [5, -10, 30, 30], 3, 2),
     ],
 )
-def test_halved_acquisition_shifts_stop_at_fifteen(loop_gain, kp, ki):
-    loop = _locked(1, loop_gain=loop_gain)
-    loop.step([5, -10, 30, 30])
-    assert loop.dco == (BASE + 3 * (1 << (24 - kp))) >> 16
-    assert loop.integrator == BASE + 3 * (1 << (16 - ki))
+def test_word_error_clipped_from_frequency_lock_below_two_good_syncs(plock, good, word, error, loop_error):
+    loop = _locked(good, plock)
+    result = loop.step(word)
+    assert result["phase_error"] == error
+    assert result["dco"] == 15000 + loop_error * 32  # KP_ACQ = 3
+    assert loop.integrator == BASE + loop_error * (1 << 12)  # KI_ACQ = 4
 
 
-class _PlockAt:
-    def __init__(self, loop, plock):
+def test_whole_word_error_before_frequency_lock():
+    loop = TimingLoop()
+    assert loop.step([-5, 5, -30, 5])["dco"] == 15000 + 7 * 32
+    assert loop.integrator == BASE + 7 * (1 << 12)
+
+
+def test_variant_a_takes_the_whole_word_error_in_frequency_lock():
+    loop = NcoLoop()
+    loop.flock = loop.refok = loop.plock = 1
+    loop.integrator = before = 20000 * 65536
+    assert loop.step([5, -10, 30, 30])["phase_error"] == 3
+    assert loop.integrator == before - 3 * (1 << 12)
+
+
+class _FlockAt:
+    def __init__(self, loop, flock):
         self.loop = loop
-        self.plock = plock
+        self.flock = flock
         self.original = loop._sync_timing
 
     def __call__(self, *args):
         event = self.original(*args)
-        self.loop.plock = self.plock
+        self.loop.flock = self.loop.refok = self.flock
         return event
 
 
-def test_halving_follows_phase_lock_before_the_word():
-    # Phase lock set in this word, so the word still runs at the full gains
-    loop = _locked(0, plock=0)
-    loop._sync_timing = _PlockAt(loop, 1)
+def test_clip_follows_frequency_lock_and_good_before_the_word():
+    # Frequency lock set in this word, which still takes the whole error
+    loop = TimingLoop()
+    loop._sync_timing = _FlockAt(loop, 1)
     assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
     assert loop.integrator == BASE + 3 * (1 << 12)
 
-    # Cleared in this word, which still runs at the halved gains
-    loop._sync_timing = _PlockAt(loop, 0)
+    # The word that reaches two good syncs is still clipped, the next is not
+    loop.plock = 1
+    loop._sync_timing = _GoodAt(loop, 2)
     before = loop.integrator
-    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 16
-    assert loop.integrator == before + 3 * (1 << 11)
+    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 2 * 32
+    assert loop.integrator == before + 2 * (1 << 12)
     before = loop.integrator
-    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 32
-    assert loop.integrator == before + 3 * (1 << 12)
+    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 4
+    assert loop.integrator == before + 3 * (1 << 8)
 
 
 def test_middle_gear_stops_at_zero_shift():

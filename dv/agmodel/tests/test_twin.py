@@ -262,8 +262,8 @@ def test_twin_gears_follow_the_bit_exact_shifts():
     # KP_ACQ 3, KI_ACQ 4, KP_TRK 7, KI_TRK 9 at reset
     expected = {
         (0, 0): (32.0, 1 / 16),
-        (1, 0): (16.0, 1 / 32),
-        (1, 1): (16.0, 1 / 32),
+        (1, 0): (32.0, 1 / 16),
+        (1, 1): (32.0, 1 / 16),
         (1, 2): (4.0, 1 / 256),
         (1, 5): (4.0, 1 / 256),
         (1, 6): (2.0, 1 / 512),
@@ -276,24 +276,23 @@ def test_twin_gears_follow_the_bit_exact_shifts():
     assert variant_a.gains(1, 2) == (4.0, 1 / 256)
 
 
-def _integral(model, plock):
-    model.sync.flock = 1
-    model.sync.plock = plock
+def _integral(model, locked):
+    model.sync.flock = model.sync.plock = locked
     model.x_last = [40.0, 40.0]
     model.d_last = 40.0
     before = model.integrator
-    model._timing([-20.0, -40.0, -40.0, -40.0], 0)
+    model._timing([-5.0, -40.0, -40.0, -40.0], 0)
     return model.integrator - before
 
 
-@pytest.mark.parametrize("variant, ratio", [(twin.Twin, 0.5), (twin.TwinA, 1.0)])
-def test_twin_halves_the_locked_acquisition_gains_of_variant_s_only(variant, ratio):
+@pytest.mark.parametrize("variant, clipped", [(twin.Twin, True), (twin.TwinA, False)])
+def test_twin_clips_the_word_error_in_phase_lock_of_variant_s_only(variant, clipped):
     coefficients = np.eye(1, C.NTAP, C.COEF_CENTER).reshape(-1)
     free = _integral(variant(coefficients), 0)
     locked = _integral(variant(coefficients), 1)
-    # the crossing at 2 + 8/3 eighths gives a phase error of 4/3
-    assert abs(free) == pytest.approx(4 / 3 / 16)
-    assert locked == pytest.approx(ratio * free)
+    # the crossing at 2 + 64/9 eighths gives a phase error of -28/9
+    assert abs(free) == pytest.approx(28 / 9 / 16)
+    assert abs(locked) == pytest.approx(2 / 16 if clipped else 28 / 9 / 16)
 
 
 def test_twin_sync_overrides_only_the_arithmetic():
