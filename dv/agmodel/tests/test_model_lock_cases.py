@@ -278,6 +278,17 @@ NAMED_SWEEP_S = [
     _named("sweep_1200-seed535-plus4", 1200, 535, 40000, 37),
     _named("sweep_800-seed500-minus4", 800, 500, -40000, 26),
 ]
+# Model sweep runs that slipped under set lock flags between the fine event
+# and the second good sync, with the phase walked to a bit edge at the
+# acquisition gains.
+NAMED_EDGE_S = [
+    _named("sweep_800-seed516-minus4", 800, 516, -40000, 29),
+    _named("sweep_800-seed519-minus4", 800, 519, -40000, 27),
+    _named("sweep_800-seed521-minus4", 800, 521, -40000, 37),
+    _named("sweep_800-seed539-minus4", 800, 539, -40000, 42),
+    _named("sweep_1200-seed521-plus4", 1200, 521, 40000, 34),
+    _named("sweep_1200-seed528-plus4", 1200, 528, 40000, 35),
+]
 SLIP_STEP = 12000 + 3 * 483  # fourth seed of va_slip
 NAMED_SLIP_A = _named("va_slip-seed5403-minus1", 1200, 5403, 0, 50, step_bit=SLIP_STEP,
                       step_ppm=-10000, testbench_nco=True,
@@ -306,6 +317,12 @@ def test_target_named_case_s(case):
 @pytest.mark.target
 @pytest.mark.parametrize("case", NAMED_SWEEP_S, ids=lambda case: case["name"])
 def test_target_sweep_case_s(case):
+    _check_named(*lock_trace_s(case), case)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", NAMED_EDGE_S, ids=lambda case: case["name"])
+def test_target_sweep_edge_case_s(case):
     _check_named(*lock_trace_s(case), case)
 
 
