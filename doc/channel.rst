@@ -393,8 +393,8 @@ derives from ``timing.TimingLoop``) and overrides only the arithmetic
 above. The limit of 1,024 eighths on the growth and the count of three
 frames are rules of the sync timing, so the twin keeps them. Its loop
 takes the gear shifts of the bit-exact loop from ``plock`` and ``good``,
-including the halved acquisition gains of variant S in phase lock, and
-restarts the frequency from its start value on a loss of frequency lock,
+clips the word error as the bit-exact loop of variant S does before the
+second good sync, and restarts the frequency from its start value on a loss of frequency lock,
 as the bit-exact loop does.
 
 The variant A twin (``twin.TwinA``) takes the same 7-bit ADC words as the

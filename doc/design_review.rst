@@ -14,7 +14,8 @@ model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
 The review of the first fixes for those two slips gave R47 to R49.
 The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
-gave R50. A sweep of the model outside the test lists gave R51.
+gave R50. A sweep of the model outside the test lists gave R51, and the
+slips under set flags that it still found gave R52.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -579,15 +580,10 @@ of them pass.
        bit edge and the run slipped 7 bits after lock, so data was passed
        as good. Every window decision was right.
      - high
-     - In variant S the shifts are ``min(KP_ACQ + 1, 15)`` and
-       ``min(KI_ACQ + 1, 15)`` while phase lock is set and ``good`` is
-       below 2, from the flags registered after the previous word. The
-       full acquisition gains apply only before phase lock. Variant A
-       keeps them, because halving them there took its RMS timing error
-       at 0.8 Gbit/s over 3% of *T*.
-     - ``test_halved_acquisition_gains_in_phase_lock_below_two_good_syncs``,
-       ``test_halving_follows_phase_lock_before_the_word``,
-       ``ap_gear_locked_acquisition``, the named model case
+     - In variant S the loop keeps the acquisition gains up to the second
+       good sync and takes the word error clipped to ±2 in phase lock (R52).
+     - ``test_word_error_clipped_from_frequency_lock_below_two_good_syncs``,
+       ``ap_word_error_clipped``, the named model case
        ``lock_800-seed505-plus4``, ``test-lock_800``
    * - R51
      - Variant S, model sweep outside the test lists at 0.8 and 1.2
@@ -611,3 +607,27 @@ of them pass.
        ``sweep_1200-seed535-plus4`` and ``sweep_800-seed500-minus4``,
        ``test-model-targets``, ``ap_no_accept_before_ineligible`` in every
        top-level test
+   * - R52
+     - Variant S, model sweep outside the test lists. At 0.8 Gbit/s -4%
+       channel seeds 516, 519, 521 and 539 (enable at edges 29, 27, 37 and
+       42) and at 1.2 Gbit/s +4% seeds 521 and 528 (edges 34 and 35)
+       slipped 2 to 9 bits with both flags set. Between the fine event and
+       the second good sync the phase walked to a bit edge at the
+       acquisition gains, where one noisy word moves the DCO by hundreds
+       of codes. In 516 and 539 this happened before phase lock and the
+       score block still passed with the phase at the edge. In the other
+       four the fine event left the integrator 6 to 11 codes off and the
+       halved gains of R50 let the phase drift there after phase lock.
+     - high
+     - From frequency lock to the second good sync the loop filter of
+       variant S takes the word error clipped to ±5 before phase lock and
+       to ±2 in phase lock, with the acquisition gains and with the flags
+       and ``good`` registered after the previous word. The halving of R50
+       is gone. Variant A takes the whole error.
+     - ``test_word_error_clipped_from_frequency_lock_below_two_good_syncs``,
+       ``test_clip_follows_frequency_lock_and_good_before_the_word``,
+       ``test_twin_clips_the_word_error_in_phase_lock_of_variant_s_only``,
+       ``ap_word_error_clipped`` and ``ap_word_error_whole`` in every
+       top-level test, the named model cases ``sweep_800-seed516-minus4``
+       to ``sweep_1200-seed528-plus4`` and the random-start slip cases of
+       ``test-model-targets``

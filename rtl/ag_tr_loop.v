@@ -35,7 +35,7 @@ module ag_tr_loop (
   parameter integer VARIANT = AG_VARIANT_S;
 
   localparam integer PERR_W = 6;
-  localparam signed [PERR_W-1:0] PERR_ACQUIRE = 6'sd4;  // clip before phase lock
+  localparam signed [PERR_W-1:0] PERR_ACQUIRE = 6'sd5;  // clip before phase lock
   localparam signed [PERR_W-1:0] PERR_LOCKED = 6'sd2;  // clip in phase lock
   localparam integer SPAN_W = 12;
   localparam integer ACC_W = 32;  // signed sums, 16 fraction bits below a code

@@ -832,13 +832,14 @@ The integrator ``I`` holds the frequency in 2^-16 codes. Its start value is
 
 .. code-block:: text
 
-   P(n) = E(n) * 2^(24 - KP)            proportional term
-   G(n) = E(n) * 2^(16 - KI)            integral term
+   P(n) = Ec(n) * 2^(24 - KP)           proportional term
+   G(n) = Ec(n) * 2^(16 - KI)           integral term
    raw  = (I + P(n)) >> 16
    dco  = clampw(raw, DCO_MIN, DCO_MAX)
    I    = clampw(I + G(n) + q2, DCO_MIN * 65536, DCO_MAX * 65536)
 
-where ``q2`` is the value due at this step (zero if none) and ``clampw(v,
+where ``Ec(n)`` is the word error as the loop takes it (section "Gains"),
+``q2`` is the value due at this step (zero if none) and ``clampw(v,
 lo, hi)`` is ``lo`` if ``v < lo``, else ``hi`` if ``v > hi``, else ``v``.
 The DCO word uses the integrator before the update of the same word. For a
 word with ``def(n)`` set, ``P(n) = G(n) = 0`` and ``I`` keeps its value, so
@@ -959,8 +960,8 @@ effect from the next word. ``good`` is 0 whenever ``plock`` is 0:
      - ``KI_ACQ``
    * - 1
      - 0, 1
-     - ``min(KP_ACQ + 1, 15)`` in variant S, ``KP_ACQ`` in variant A
-     - ``min(KI_ACQ + 1, 15)`` in variant S, ``KI_ACQ`` in variant A
+     - ``KP_ACQ``
+     - ``KI_ACQ``
    * - 1
      - 2 to 5
      - ``max(KP_TRK - 1, 0)``
@@ -987,17 +988,34 @@ at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
 neither may take over straight after the fine event. No gear change moves
 integrator state.
 
-In variant S the acquisition gains are halved from phase lock to the
-second good sync. At 0.8 Gbit/s one DCO code moves the channel frequency
-twice as far as at 1.6 Gbit/s, and with the full gains the timing noise
-walked the phase across a bit edge in that stretch. Channel seed 505 at
-+4% ran 817 words at the full acquisition gains after phase lock and
-slipped 7 bits, with every window decision right. Variant A keeps the full
-gains, because halving them raised the RMS timing error of channel seed
-4600 at 0.8 Gbit/s and +4% from 2.85% to 3.10% of *T*, over the 3% limit
-of the specification. Moving to the middle gear as soon as phase lock sets
-also ends the slips of seed 505, but it broke the lock runs of channel
-seeds 1700, 1703 and 1902.
+In variant S the loop takes the word error clipped from frequency lock to
+the second good sync. With ``flock``, ``plock`` and ``good`` as they stand
+after the previous word,
+
+.. code-block:: text
+
+   Ec(n) = clampw(E(n), -5, 5)    flock = 1, plock = 0, good < 2
+   Ec(n) = clampw(E(n), -2, 2)    plock = 1, good < 2
+   Ec(n) = E(n)                   otherwise, and in variant A always
+
+The clip acts on the loop filter only. At the acquisition gains one word error of 16 eighths moves the DCO
+by 512 codes for one word, about 4% of the frequency at 0.8 Gbit/s, while
+the mean error that holds the phase against the few codes that a fine
+event leaves is well below one eighth per word. A run of noisy words can
+therefore walk the phase to a bit edge, where the phase detector gives no
+restoring error, and the loop slips. Without the clip this happened in
+the model sweep both before phase lock, with the score block still passing
+while the phase sat at the edge, and after it. The clip removes most of
+that noise and keeps the mean error. Before phase lock the loop must
+still pull the phase in after the fine event, so its limit is wider. A
+first event that leaves the integrator 65 codes off at 0.8 Gbit/s needs a
+mean error near 2 eighths at KP_ACQ = 3. With a limit of 2 there the loop
+of channel seed 520 at -4% (enable at edge 45) went through four fine
+events and locked at bit 10,844 instead of 6,470, and with 6 or more
+channel seeds 516 and 539 of the sweep still slipped. The margin is
+narrow, so the limit of 5 rests on the sweeps below rather than on a
+budget. Variant A takes the whole error. We did not measure the clip in
+variant A.
 
 The tracking gains set the steady-state timing error. In lock at 20 dB the
 word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
@@ -1540,8 +1558,34 @@ which is why some of these runs are in time in the table above.
        words at the full acquisition gains after phase lock, where a DCO
        code at 0.8 Gbit/s is twice the step it is at 1.6 Gbit/s, and the
        timing noise crossed a bit edge.
-     - no slip, the acquisition gains halved in phase lock in variant S
-       (design review R50), lock at 4,613 bits in the model
+     - no slip, the word error clipped before the second good sync
+       (design review R52), lock at 4,613 bits in the model
+   * - model sweep, 0.8 Gbit/s -4% seeds 516, 519, 521, 539 (edges 29,
+       27, 37, 42), 1.2 Gbit/s +4% seeds 521, 528 (edges 34, 35)
+     - Slips with both flags set, between the fine event and the second
+       good sync. In 516 and 539 the phase walked to a bit edge at the
+       acquisition gains before phase lock, and the score block passed
+       with the phase at the edge. In the other four the fine event left
+       the integrator 6 to 11 codes off and the phase drifted to a bit
+       edge after phase lock at the halved gains of design review R50.
+     - no slip, the word error clipped before the second good sync
+       (design review R52)
+   * - model, random start, 0.8 Gbit/s +4%, channel seed 8095, start at
+       bit 1,468, enable at edge 47
+     - The first fine event read -661 eighths, where the integrator
+       before it (code 2,503 against 3,000) gives about -590, and left
+       the integrator 61 codes (0.5%) high, which slips one bit every 50
+       words or so. The search and tracking windows took 9T-9T pairs of
+       68 + 71 and 65 + 72 eighths, and we did not find which end of the
+       spacing is off by the run. One score block
+       passed on that loop (33 against SCORE_MIN) and phase lock stayed
+       set for 256 words and 5 slips, until two blocks below zero cleared
+       it. The next sync then gave a fine event and the run relocked.
+     - no slip, lock at 6,932 bits (design review R52), but only because
+       no block passes on the slipping loop now. The second event (+142
+       against about +71) overshoots in the same way, and neither the
+       excess of the events nor a pass on a slowly slipping loop is
+       mended. Before R52, 5 slips under set flags and lock at 7,411 bits
 
 Sweep outside the test lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1637,14 +1681,69 @@ search window was the sync, and its stored candidate was kept out of the
 cross-window rule, so the clear winner of the second window became the
 reference. The median lock bit did not move in any group.
 
-Six runs still slip with the flags set (variant S, seeds 516, 519, 539 and
-521 at 0.8 Gbit/s -4%, enable at edges 29, 27, 42 and 37, and seeds 521
-and 528 at 1.2 Gbit/s +4%, edges 34 and 35). No window in them took a
-marked ``best``. Their slips come after phase lock and before the second
-good sync, while the loop runs at the halved acquisition gains of design
-review R50. The refusal leaves these six runs as they were, and so did
-clearing phase lock on a wide span before ``held``, with or without a fine
-event.
+Six runs slipped with the flags set under the acquisition gear of design
+review R50 (variant S, seeds 516, 519, 539 and 521 at 0.8 Gbit/s -4%,
+enable at edges 29, 27, 42 and 37, and seeds 521 and 528 at 1.2 Gbit/s
++4%, edges 34 and 35). No window in them took a marked ``best``. With the
+word error clipped before the second good sync (section "Gains", design
+review R52) none of them slips, and each locks within 4,957 bits.
+
+We then swept the model again in variant S, before and after the clip:
+
+- 0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, CTRL.ENABLE
+  at edges 27, 36 and 45 and once more from a random start point with a
+  random edge from 25 to 50, 16,000 bits per run (960 runs);
+- the random-start cases of ``test_target_random_start_slips_s`` and 140
+  more from the same draw at 0.8 and 1.6 Gbit/s, 10,256 bits per run (480
+  runs).
+
+A run is late when both flags settle more than 8,000 bits after channel
+edge 0, and a slip counts while both flags are set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Rule
+     - By 8,000 bits
+     - Late
+     - Never
+     - Slip under set flags
+   * - Sweep (960)
+     - before
+     - 959
+     - 1
+     - 0
+     - 1
+   * - Sweep (960)
+     - now
+     - 959
+     - 1
+     - 0
+     - 0
+   * - Random start (480)
+     - before
+     - 476
+     - 3
+     - 1
+     - 1
+   * - Random start (480)
+     - now
+     - 478
+     - 2
+     - 0
+     - 0
+
+The slip before the clip in the sweep is seed 519 (0.8 Gbit/s -4%, edge
+27), and in the random starts channel seed 8095 (0.8 Gbit/s +4%, start
+at bit 1,468, edge 47), traced in the table of causes. The late run of the
+sweep is the same in both (1.6 Gbit/s +4%, seed 511, 8,339 bits), and
+the two late random-start runs (channel seeds 8212 at 0.8 Gbit/s -4% and
+8515 at 1.6 Gbit/s +4%, 9,103 and 8,987 bits) were late before too. The
+median lock bit did not move at any rate, and the lock bit moved by more
+than 100 bits in 72 of the 960 runs, 37 earlier and 35 later, with the
+slowest run of each rate unchanged. Note that the limits of the clip were
+chosen on these runs, so they do not test it independently.
 
 Timing error
 ~~~~~~~~~~~~

@@ -208,7 +208,7 @@ class TimingLoop:
 
     # Word error limits from frequency lock to the second good sync, before
     # phase lock and in phase lock. Zero takes the whole error.
-    ACQUIRE_CLIP = 4
+    ACQUIRE_CLIP = 5
     LOCKED_CLIP = 2
 
     def __init__(

@@ -353,7 +353,7 @@ module ag_tr_chk #(
 
   // WORD ERROR CLIP
   // From frequency lock to the second good sync variant S clips the word error to
-  // +-4 before phase lock and to +-2 in phase lock.
+  // +-5 before phase lock and to +-2 in phase lock.
   int perr;
   int perr_loop;
   int perr_limit;
@@ -361,7 +361,7 @@ module ag_tr_chk #(
 
   assign perr = int'($signed(tr_perr_s3));
   assign perr_loop = int'($signed(tr_perr_loop_s3));
-  assign perr_limit = tr_phase_lock ? 2 : 4;
+  assign perr_limit = tr_phase_lock ? 2 : 5;
   assign perr_clip = (VARIANT == AG_VARIANT_S) && tr_freq_lock && !tr_phase_acquired;
 
   ap_word_error_clipped :
@@ -808,7 +808,7 @@ module ag_tr_chk #(
 
   cp_word_error_clipped_in_acquisition :
   cover property (@(posedge clk) disable iff (!active)
-      gear_word && perr_clip && !tr_phase_lock && (perr > 4 || perr < -4));
+      gear_word && perr_clip && !tr_phase_lock && (perr > 5 || perr < -5));
 
   cp_word_error_clipped_in_phase_lock :
   cover property (@(posedge clk) disable iff (!active)

@@ -326,6 +326,35 @@ def test_target_sweep_edge_case_s(case):
     _check_named(*lock_trace_s(case), case)
 
 
+# RANDOM START POINTS, VARIANT S
+# Channel seed 100 * seed + i at -4% for even i and +4% for odd i, started
+# at start_bit(seed, i) of its frame, with CTRL.ENABLE at edge 25 to 50.
+RANDOM_SLIP_SEED = {800: 80, 1600: 81}
+RANDOM_SLIP_RUNS = 100
+
+
+def random_slip_case(rate, index):
+    seed = RANDOM_SLIP_SEED[rate]
+    channel_seed = 100 * seed + index
+    ppm = -40000 if index % 2 == 0 else 40000
+    return _named("random_start_%d-seed%d" % (rate, channel_seed), rate, channel_seed, ppm,
+                  25 + start_bit(seed + 100, index) % 26, start_bit=start_bit(seed, index))
+
+
+RANDOM_SLIP_S = [random_slip_case(rate, i) for rate in RANDOM_SLIP_SEED for i in range(RANDOM_SLIP_RUNS)]
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", RANDOM_SLIP_S, ids=lambda case: case["name"])
+def test_target_random_start_slips_s(case):
+    """No slip from the first word with phase lock set to the end of the run."""
+    lock, position = lock_trace_s(case)
+    first = _first_set(lock)
+    assert first is not None, "no phase lock in %d bits" % case["bits"]
+    slips = slips_after(position, 4 * first)
+    assert slips == 0, "%d slips after phase lock at bit %.0f" % (slips, position[4 * first])
+
+
 @pytest.mark.target
 @pytest.mark.parametrize("case", NAMED_A, ids=lambda case: case["name"])
 def test_target_named_case_a(case):
@@ -389,4 +418,6 @@ def test_plan_of_the_cases():
     assert pairs(0) == [-1, -2, -3] and pairs(1) == [1, 2, 3] and pairs(2) == [-1, 1, -2, 2, -3, 3]
     assert len(CASES_S) == 20 + 8 + 8 and len(CASES_A) == 20 + 12 + 8
     assert len(CASES_S_1600) == 20 and len(CASES_A_1550) == 20
+    assert len({case["seed"] for case in RANDOM_SLIP_S}) == len(RANDOM_SLIP_S)
+    assert all(25 <= case["enable"] <= 50 for case in RANDOM_SLIP_S)
     assert bench_start_point(1550, 40000) == (0, 17590) and bench_start_point(1200, -40000) == (-40000, 21845)

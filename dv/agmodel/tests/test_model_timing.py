@@ -1176,7 +1176,7 @@ def test_tracking_gains_from_six_good_syncs(good):
 @pytest.mark.parametrize(
     "plock, good, word, error, loop_error",
     [
-        (0, 0, [-5, 5, -30, 5], 7, 4),
+        (0, 0, [-5, 5, -30, 5], 7, 5),
         (0, 0, [5, -10, 30, 30], 3, 3),
         (1, 0, [5, -10, 30, 30], 3, 2),
         (1, 1, [5, -10, 30, 30], 3, 2),

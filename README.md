@@ -41,8 +41,8 @@ pclk domain                  clk domain
   margin. A search window can also take the sync that lies one frame
   after a candidate of the window before it, unless that candidate was
   followed by a pair over the run limit. The growth of the sync spacing per
-  frame gives the frequency error, and in variant S the acquisition gains
-  are halved from phase lock until the syncs hold the reference. The lock detector
+  frame gives the frequency error, and in variant S the word error taken by
+  the loop is clipped from frequency lock to the second good sync. The lock detector
   takes phase lock from a score of the crossings over blocks of words and
   drops it on a slip, seen on the syncs, or on a sustained phase error. In
   variant A the loop steers the NCO step and phase correction.
@@ -156,7 +156,7 @@ the build, and the test runner reads this list.
 - `test-model-targets` 1 of 200 cases misses: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test.
 - Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
-- Variant S can slip bits while both lock flags are set, outside the test lists. A sweep of the bit-exact model at 0.8 and 1.2 Gbit/s (channel seeds 500 to 539, ±4%, every enable edge from 25 to 50, 16,000 bits, 4,160 runs) found 12 such runs, and 70 runs that lock after 8,000 bits. Variant A (2,000 runs, seeds 500 to 519, edges 34 to 58) had no slip and 4 late runs. The refusal of a window maximum marked by `bnext` (design review R51) removes six of the slipping runs and brings 58 of the 79 slipping or late runs within 8,000 bits. Six runs still slip under set flags, between phase lock and the second good sync, at the halved acquisition gains of R50: seeds 516, 519, 521 and 539 at 0.8 Gbit/s -4% (edges 29, 27, 37, 42) and seeds 521 and 528 at 1.2 Gbit/s +4% (edges 34, 35). This is data passed as good. In four of the six the fine event leaves the integrator 6 to 11 codes off and the halved gains let the phase drift to a bit edge; in seeds 516 and 539 phase lock is raised while the phase already sits at a bit edge. A model change that runs the full acquisition gains in that interval with the word error clipped to ±2 removed the slips of the four and changed no other of 391 model runs, but it is not in this release, because its RTL and testbench runs were not done. The sweep ran on the model only, and with the present rules only on the 79 slipping or late runs and a random sample of 420 runs (timing notes, Sweep outside the test lists).
+- Variant S slipped bits while both lock flags were set in model runs outside the test lists, between the fine event and the second good sync (design review R51 and R52). With the word error clipped in that stretch (R52) a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) had no such slip (1 before) and 1 late run (the same before), and 480 random-start runs at 0.8 and 1.6 Gbit/s had no such slip (1 before) and 2 late runs (3 late and 1 never locked before). The limits of the clip were chosen on these runs, and a limit of 6 instead of 5 before phase lock left two of the six named sweep runs slipping, so the margin is narrow. Two causes are not mended: a fine event can exceed the spacing error of the loop by about one run, and a score block can pass on the slowly slipping loop that this leaves (random-start channel seed 8095 at 0.8 Gbit/s +4%, timing notes, Causes of the late runs). That run no longer slips only because no block passes on it now. The testbench rates from random start points were not measured again with the clip.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
