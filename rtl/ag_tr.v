@@ -349,7 +349,6 @@ module ag_tr (
       .tr_perr_s3       (tr_perr_s3),
       .tr_defect_s3     (tr_defect_s3),
       .tr_marker_s3     (tr_marker_s3),
-      .tr_freq_lock     (tr_freq_lock),
       .tr_phase_lock    (tr_phase_lock),
       .tr_phase_acquired(tr_phase_acquired),
       .tr_phase_settled (tr_phase_settled),

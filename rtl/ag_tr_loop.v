@@ -14,7 +14,6 @@ module ag_tr_loop (
     tr_perr_s3,
     tr_defect_s3,
     tr_marker_s3,
-    tr_freq_lock,
     tr_phase_lock,
     tr_phase_acquired,
     tr_phase_settled,
@@ -35,8 +34,7 @@ module ag_tr_loop (
   parameter integer VARIANT = AG_VARIANT_S;
 
   localparam integer PERR_W = 6;
-  localparam signed [PERR_W-1:0] PERR_ACQUIRE = 6'sd5;  // clip before phase lock
-  localparam signed [PERR_W-1:0] PERR_LOCKED = 6'sd2;  // clip in phase lock
+  localparam signed [PERR_W-1:0] PERR_CLIP = 6'sd2;  // clip in phase lock
   localparam integer SPAN_W = 12;
   localparam integer ACC_W = 32;  // signed sums, 16 fraction bits below a code
   localparam integer FRAC_BITS = 16;
@@ -63,7 +61,6 @@ module ag_tr_loop (
   input wire [PERR_W-1:0] tr_perr_s3;
   input wire tr_defect_s3;
   input wire tr_marker_s3;
-  input wire tr_freq_lock;
   input wire tr_phase_lock;
   input wire tr_phase_acquired;
   input wire tr_phase_settled;
@@ -110,7 +107,6 @@ module ag_tr_loop (
 
   // PROPORTIONAL AND INTEGRAL TERMS
   wire                     tr_perr_clip_s3;
-  wire signed [PERR_W-1:0] tr_perr_limit_s3;
   wire                     tr_perr_high_s3;
   wire                     tr_perr_low_s3;
   wire signed [PERR_W-1:0] tr_perr_loop_s3;
@@ -122,15 +118,13 @@ module ag_tr_loop (
   reg signed  [ ACC_W-1:0] tr_prop_s4;
   reg signed  [ ACC_W-1:0] tr_intg_s4;
 
-  // Variant S clips the word error from frequency lock to the second good sync, tighter in
-  // phase lock. The flags are registered after the previous word, so the clip sits ahead of
-  // the shifters on a path that starts at flops.
-  assign tr_perr_clip_s3 = (VARIANT == AG_VARIANT_S) && tr_freq_lock && !tr_phase_acquired;
-  assign tr_perr_limit_s3 = tr_phase_lock ? PERR_LOCKED : PERR_ACQUIRE;
-  assign tr_perr_high_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) > tr_perr_limit_s3);
-  assign tr_perr_low_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) < -tr_perr_limit_s3);
-  assign tr_perr_loop_s3 = tr_perr_high_s3 ? tr_perr_limit_s3
-      : tr_perr_low_s3 ? -tr_perr_limit_s3 : tr_perr_s3;
+  // Variant S clips the word error from phase lock to the second good sync. Both flags are
+  // registered after the previous word, so the clip sits ahead of the shifters on a path
+  // that starts at flops.
+  assign tr_perr_clip_s3 = (VARIANT == AG_VARIANT_S) && tr_phase_lock && !tr_phase_acquired;
+  assign tr_perr_high_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) > PERR_CLIP);
+  assign tr_perr_low_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) < -PERR_CLIP);
+  assign tr_perr_loop_s3 = tr_perr_high_s3 ? PERR_CLIP : tr_perr_low_s3 ? -PERR_CLIP : tr_perr_s3;
   assign tr_perr_wide_s3 = {{(ACC_W - PERR_W) {tr_perr_loop_s3[PERR_W-1]}}, tr_perr_loop_s3};
   assign tr_prop_s3 = (tr_perr_wide_s3 <<< P_BASE) >>> tr_kp_s3;
   assign tr_intg_s3 = (tr_perr_wide_s3 <<< G_BASE) >>> tr_ki_s3;

@@ -988,34 +988,33 @@ at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
 neither may take over straight after the fine event. No gear change moves
 integrator state.
 
-In variant S the loop takes the word error clipped from frequency lock to
-the second good sync. With ``flock``, ``plock`` and ``good`` as they stand
-after the previous word,
+In variant S the loop takes the word error clipped from phase lock to the
+second good sync. With ``plock`` and ``good`` as they stand after the
+previous word,
 
 .. code-block:: text
 
-   Ec(n) = clampw(E(n), -5, 5)    flock = 1, plock = 0, good < 2
    Ec(n) = clampw(E(n), -2, 2)    plock = 1, good < 2
    Ec(n) = E(n)                   otherwise, and in variant A always
 
-The clip acts on the loop filter only. At the acquisition gains one word error of 16 eighths moves the DCO
-by 512 codes for one word, about 4% of the frequency at 0.8 Gbit/s, while
-the mean error that holds the phase against the few codes that a fine
-event leaves is well below one eighth per word. A run of noisy words can
-therefore walk the phase to a bit edge, where the phase detector gives no
-restoring error, and the loop slips. Without the clip this happened in
-the model sweep both before phase lock, with the score block still passing
-while the phase sat at the edge, and after it. The clip removes most of
-that noise and keeps the mean error. Before phase lock the loop must
-still pull the phase in after the fine event, so its limit is wider. A
-first event that leaves the integrator 65 codes off at 0.8 Gbit/s needs a
-mean error near 2 eighths at KP_ACQ = 3. With a limit of 2 there the loop
-of channel seed 520 at -4% (enable at edge 45) went through four fine
-events and locked at bit 10,844 instead of 6,470, and with 6 or more
-channel seeds 516 and 539 of the sweep still slipped. The margin is
-narrow, so the limit of 5 rests on the sweeps below rather than on a
-budget. Variant A takes the whole error. We did not measure the clip in
-variant A.
+The clip acts on the loop filter only. The acquisition gains stay on in
+that stretch so that the integrator still pulls in the few codes that the
+fine event leaves (its noise is near 5 codes at 1.6 GHz, and we saw up to
+11). At these gains one word error of 16 eighths moves the DCO by 512 codes
+for one word, about 4% of the frequency at 0.8 Gbit/s, while the mean
+error that holds the phase against the few codes left is well below one
+eighth per word. A run of noisy words can therefore walk the phase to a
+bit edge, where the phase detector gives no restoring error, and the loop
+slips under set flags. The clip removes most of that noise and keeps the
+mean error. At 0.8 Gbit/s one DCO code moves the channel frequency twice
+as far as at 1.6 Gbit/s, so the slips showed there most. Variant A takes
+the whole error. We did not measure the clip in variant A.
+
+The clip caps the proportional step at 64 codes at the reset gains, so a
+loop that passes the score while it still slips slowly (a frequency error
+of about 0.5%, as a fine event one run off leaves) cannot pull in under
+it. The clip starts at phase lock and not at frequency lock for the reason
+given in section "Sweep outside the test lists".
 
 The tracking gains set the steady-state timing error. In lock at 20 dB the
 word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
@@ -1560,16 +1559,21 @@ which is why some of these runs are in time in the table above.
        timing noise crossed a bit edge.
      - no slip, the word error clipped before the second good sync
        (design review R52), lock at 4,613 bits in the model
-   * - model sweep, 0.8 Gbit/s -4% seeds 516, 519, 521, 539 (edges 29,
-       27, 37, 42), 1.2 Gbit/s +4% seeds 521, 528 (edges 34, 35)
-     - Slips with both flags set, between the fine event and the second
-       good sync. In 516 and 539 the phase walked to a bit edge at the
-       acquisition gains before phase lock, and the score block passed
-       with the phase at the edge. In the other four the fine event left
-       the integrator 6 to 11 codes off and the phase drifted to a bit
-       edge after phase lock at the halved gains of design review R50.
-     - no slip, the word error clipped before the second good sync
-       (design review R52)
+   * - model sweep, 0.8 Gbit/s -4% seeds 519 and 521 (edges 27, 37),
+       1.2 Gbit/s +4% seeds 521 and 528 (edges 34, 35)
+     - Slips with both flags set after phase lock and before the second
+       good sync. The fine event left the integrator 6 to 11 codes off,
+       and the phase drifted to a bit edge at the halved acquisition gains
+       of design review R50.
+     - no slip, the word error clipped in phase lock (design review R52)
+   * - model sweep, 0.8 Gbit/s -4% seeds 516 and 539 (edges 29, 42)
+     - Slips with both flags set right after phase lock. At the
+       acquisition gains before phase lock the phase walked from the bit
+       centre to a bit edge over the last 40 to 60 words of a score block,
+       and the block still passed (50 and 33 against SCORE_MIN) because
+       its earlier words lay near the centre. The phase sat within a tenth
+       of a bit of the edge when phase lock rose.
+     - open (design review R52), 3 slips each, lock at 4,953 and 4,954 bits
    * - model, random start, 0.8 Gbit/s +4%, channel seed 8095, start at
        bit 1,468, enable at edge 47
      - The first fine event read -661 eighths, where the integrator
@@ -1581,11 +1585,9 @@ which is why some of these runs are in time in the table above.
        passed on that loop (33 against SCORE_MIN) and phase lock stayed
        set for 256 words and 5 slips, until two blocks below zero cleared
        it. The next sync then gave a fine event and the run relocked.
-     - no slip, lock at 6,932 bits (design review R52), but only because
-       no block passes on the slipping loop now. The second event (+142
-       against about +71) overshoots in the same way, and neither the
-       excess of the events nor a pass on a slowly slipping loop is
-       mended. Before R52, 5 slips under set flags and lock at 7,411 bits
+     - open, 5 slips under set flags, lock at 6,897 bits (7,411 before
+       design review R52). The second fine event (+142 against about +71)
+       exceeds the spacing error in the same way
 
 Sweep outside the test lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1685,8 +1687,9 @@ Six runs slipped with the flags set under the acquisition gear of design
 review R50 (variant S, seeds 516, 519, 539 and 521 at 0.8 Gbit/s -4%,
 enable at edges 29, 27, 42 and 37, and seeds 521 and 528 at 1.2 Gbit/s
 +4%, edges 34 and 35). No window in them took a marked ``best``. With the
-word error clipped before the second good sync (section "Gains", design
-review R52) none of them slips, and each locks within 4,957 bits.
+word error clipped in phase lock (section "Gains", design review R52)
+seeds 519 and 521 no longer slip, and seeds 516 and 539 still slip 3 bits
+each (section "Causes of the late runs").
 
 We then swept the model again in variant S, before and after the clip:
 
@@ -1729,21 +1732,22 @@ edge 0, and a slip counts while both flags are set.
      - 1
    * - Random start (480)
      - now
-     - 478
-     - 2
+     - 477
+     - 3
      - 0
-     - 0
+     - 1
 
-The slip before the clip in the sweep is seed 519 (0.8 Gbit/s -4%, edge
-27), and in the random starts channel seed 8095 (0.8 Gbit/s +4%, start
-at bit 1,468, edge 47), traced in the table of causes. The late run of the
-sweep is the same in both (1.6 Gbit/s +4%, seed 511, 8,339 bits), and
-the two late random-start runs (channel seeds 8212 at 0.8 Gbit/s -4% and
-8515 at 1.6 Gbit/s +4%, 9,103 and 8,987 bits) were late before too. The
-median lock bit did not move at any rate, and the lock bit moved by more
-than 100 bits in 72 of the 960 runs, 37 earlier and 35 later, with the
-slowest run of each rate unchanged. Note that the limits of the clip were
-chosen on these runs, so they do not test it independently.
+The slip of the sweep before the clip is seed 519 (0.8 Gbit/s -4%, edge
+27). The slip from a random start is channel seed 8095 (0.8 Gbit/s +4%,
+start at bit 1,468, edge 47) in both, and the late runs are the same in
+both (seed 511 at 1.6 Gbit/s +4% in the sweep, 8,339 bits, and channel
+seeds 8212, 8181 and 8515 from random starts). Channel seed 8146 at 1.6
+Gbit/s -4%, which never locked before, now locks at 2,745 bits. No other
+lock bit moved by more than 100 bits. A clip that started at frequency
+lock (±4 or ±5 before phase lock) also ended the slips of seeds 516, 539
+and 8095 in these runs, but it moved the lock bit by more than 100 bits in 72 of the 960 sweep
+runs and made channel seed 405 of ``lock_1200`` (+4%, enable at edge 29)
+slip 12 bits under set flags, so it was not taken.
 
 Timing error
 ~~~~~~~~~~~~

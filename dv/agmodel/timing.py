@@ -206,10 +206,7 @@ class TimingLoop:
     captured the word on adc_data.
     """
 
-    # Word error limits from frequency lock to the second good sync, before
-    # phase lock and in phase lock. Zero takes the whole error.
-    ACQUIRE_CLIP = 5
-    LOCKED_CLIP = 2
+    LOCKED_CLIP = 2  # word error limit from phase lock to the second good sync
 
     def __init__(
         self,
@@ -651,7 +648,7 @@ class TimingLoop:
 
         # Loop step with the gear chosen by plock and good before this word
         kp, ki = self.gear_shifts(plock_before, good_before)
-        loop_error = self.loop_error(phase_error, flock_before, plock_before, good_before)
+        loop_error = self.loop_error(phase_error, plock_before, good_before)
         result = self._loop_step(loop_error, defect, due, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value,
@@ -673,15 +670,13 @@ class TimingLoop:
         )
         return result
 
-    def loop_error(self, phase_error, flock, plock, good):
-        """Word error that the loop filter takes, with the flags and good
-        before the word. From frequency lock to the second good sync the
-        acquisition gains stay on, and a clip keeps a run of noisy words
-        from walking the phase to a bit edge while the integrator still
-        pulls in. Phase lock needs less pull, so its limit is tighter."""
-        limit = self.LOCKED_CLIP if plock else self.ACQUIRE_CLIP
-        if limit and flock and good < ACQUIRED_GOOD:
-            return _clampw(phase_error, -limit, limit)
+    def loop_error(self, phase_error, plock, good):
+        """Word error that the loop filter takes, with plock and good
+        before the word. From phase lock to the second good sync variant S
+        clips it, so the acquisition gains still pull in the integrator
+        while a run of noisy words cannot walk the phase to a bit edge."""
+        if self.LOCKED_CLIP and plock and good < ACQUIRED_GOOD:
+            return _clampw(phase_error, -self.LOCKED_CLIP, self.LOCKED_CLIP)
         return phase_error
 
     def gear_shifts(self, plock, good):
@@ -762,8 +757,7 @@ class NcoLoop(TimingLoop):
     the results of TimingLoop. "dco" holds the step, as SNAP_DCO reads it.
     """
 
-    ACQUIRE_CLIP = 0  # variant A takes the whole word error
-    LOCKED_CLIP = 0
+    LOCKED_CLIP = 0  # variant A takes the whole word error
 
     def __init__(
         self,

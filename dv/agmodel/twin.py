@@ -186,7 +186,6 @@ class RealSync(timing.TimingLoop):
 class RealSyncA(RealSync):
     """Variant A takes the whole word error in every gear."""
 
-    ACQUIRE_CLIP = timing.NcoLoop.ACQUIRE_CLIP
     LOCKED_CLIP = timing.NcoLoop.LOCKED_CLIP
 
 
@@ -341,7 +340,7 @@ class Twin:
         # sync detector and lock
         event, flock_before, plock_before, good_before = self.sync.detect(positions, score, defect)
         kp, ki = self.sync.gains(plock_before, good_before)
-        loop_error = self.sync.loop_error(phase_error, flock_before, plock_before, good_before)
+        loop_error = self.sync.loop_error(phase_error, plock_before, good_before)
         result = self._loop(loop_error, defect, event, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value

@@ -352,22 +352,18 @@ module ag_tr_chk #(
       gear_word && !tr_phase_acquired |-> int'(tr_kp_s3) == kp_acq && int'(tr_ki_s3) == ki_acq);
 
   // WORD ERROR CLIP
-  // From frequency lock to the second good sync variant S clips the word error to
-  // +-5 before phase lock and to +-2 in phase lock.
+  // Variant S clips the word error to +-2 from phase lock to the second good sync.
   int perr;
   int perr_loop;
-  int perr_limit;
   bit perr_clip;
 
   assign perr = int'($signed(tr_perr_s3));
   assign perr_loop = int'($signed(tr_perr_loop_s3));
-  assign perr_limit = tr_phase_lock ? 2 : 5;
-  assign perr_clip = (VARIANT == AG_VARIANT_S) && tr_freq_lock && !tr_phase_acquired;
+  assign perr_clip = (VARIANT == AG_VARIANT_S) && tr_phase_lock && !tr_phase_acquired;
 
   ap_word_error_clipped :
   assert property (@(posedge clk) disable iff (!active)
-      gear_word && perr_clip
-      |-> perr_loop == ((perr > perr_limit) ? perr_limit : (perr < -perr_limit) ? -perr_limit : perr));
+      gear_word && perr_clip |-> perr_loop == ((perr > 2) ? 2 : (perr < -2) ? -2 : perr));
 
   ap_word_error_whole :
   assert property (@(posedge clk) disable iff (!active)
@@ -806,13 +802,9 @@ module ag_tr_chk #(
   cover property (@(posedge clk) disable iff (!active)
       gear_word && tr_phase_lock && !tr_phase_acquired);
 
-  cp_word_error_clipped_in_acquisition :
+  cp_word_error_clipped :
   cover property (@(posedge clk) disable iff (!active)
-      gear_word && perr_clip && !tr_phase_lock && (perr > 5 || perr < -5));
-
-  cp_word_error_clipped_in_phase_lock :
-  cover property (@(posedge clk) disable iff (!active)
-      gear_word && perr_clip && tr_phase_lock && (perr > 2 || perr < -2));
+      gear_word && perr_clip && (perr > 2 || perr < -2));
 
   cp_tracking_gains :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_phase_settled));

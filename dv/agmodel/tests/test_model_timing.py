@@ -1173,30 +1173,23 @@ def test_tracking_gains_from_six_good_syncs(good):
     assert loop.integrator == BASE + 3 * (1 << 7)  # KI_TRK = 9
 
 
-@pytest.mark.parametrize(
-    "plock, good, word, error, loop_error",
-    [
-        (0, 0, [-5, 5, -30, 5], 7, 5),
-        (0, 0, [5, -10, 30, 30], 3, 3),
-        (1, 0, [5, -10, 30, 30], 3, 2),
-        (1, 1, [5, -10, 30, 30], 3, 2),
-    ],
-)
-def test_word_error_clipped_from_frequency_lock_below_two_good_syncs(plock, good, word, error, loop_error):
-    loop = _locked(good, plock)
-    result = loop.step(word)
-    assert result["phase_error"] == error
-    assert result["dco"] == 15000 + loop_error * 32  # KP_ACQ = 3
-    assert loop.integrator == BASE + loop_error * (1 << 12)  # KI_ACQ = 4
+@pytest.mark.parametrize("good", [0, 1])
+def test_word_error_clipped_in_phase_lock_below_two_good_syncs(good):
+    loop = _locked(good)
+    result = loop.step([5, -10, 30, 30])
+    assert result["phase_error"] == 3
+    assert result["dco"] == 15000 + 2 * 32  # KP_ACQ = 3, error clipped to 2
+    assert loop.integrator == BASE + 2 * (1 << 12)  # KI_ACQ = 4
 
 
-def test_whole_word_error_before_frequency_lock():
-    loop = TimingLoop()
-    assert loop.step([-5, 5, -30, 5])["dco"] == 15000 + 7 * 32
-    assert loop.integrator == BASE + 7 * (1 << 12)
+@pytest.mark.parametrize("word, error", [([5, -10, 30, 30], 3), ([-5, 5, -30, 5], 7)])
+def test_whole_word_error_in_frequency_lock_alone(word, error):
+    loop = _locked(0, plock=0)
+    assert loop.step(word)["dco"] == 15000 + error * 32
+    assert loop.integrator == BASE + error * (1 << 12)
 
 
-def test_variant_a_takes_the_whole_word_error_in_frequency_lock():
+def test_variant_a_takes_the_whole_word_error_in_phase_lock():
     loop = NcoLoop()
     loop.flock = loop.refok = loop.plock = 1
     loop.integrator = before = 20000 * 65536
@@ -1204,27 +1197,26 @@ def test_variant_a_takes_the_whole_word_error_in_frequency_lock():
     assert loop.integrator == before - 3 * (1 << 12)
 
 
-class _FlockAt:
-    def __init__(self, loop, flock):
+class _PlockAt:
+    def __init__(self, loop, plock):
         self.loop = loop
-        self.flock = flock
+        self.plock = plock
         self.original = loop._sync_timing
 
     def __call__(self, *args):
         event = self.original(*args)
-        self.loop.flock = self.loop.refok = self.flock
+        self.loop.plock = self.plock
         return event
 
 
-def test_clip_follows_frequency_lock_and_good_before_the_word():
-    # Frequency lock set in this word, which still takes the whole error
-    loop = TimingLoop()
-    loop._sync_timing = _FlockAt(loop, 1)
+def test_clip_follows_phase_lock_and_good_before_the_word():
+    # Phase lock set in this word, which still takes the whole error
+    loop = _locked(0, plock=0)
+    loop._sync_timing = _PlockAt(loop, 1)
     assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
     assert loop.integrator == BASE + 3 * (1 << 12)
 
     # The word that reaches two good syncs is still clipped, the next is not
-    loop.plock = 1
     loop._sync_timing = _GoodAt(loop, 2)
     before = loop.integrator
     assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 2 * 32

@@ -156,7 +156,7 @@ the build, and the test runner reads this list.
 - `test-model-targets` 1 of 200 cases misses: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test.
 - Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
-- Variant S slipped bits while both lock flags were set in model runs outside the test lists, between the fine event and the second good sync (design review R51 and R52). With the word error clipped in that stretch (R52) a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) had no such slip (1 before) and 1 late run (the same before), and 480 random-start runs at 0.8 and 1.6 Gbit/s had no such slip (1 before) and 2 late runs (3 late and 1 never locked before). The limits of the clip were chosen on these runs, and a limit of 6 instead of 5 before phase lock left two of the six named sweep runs slipping, so the margin is narrow. Two causes are not mended: a fine event can exceed the spacing error of the loop by about one run, and a score block can pass on the slowly slipping loop that this leaves (random-start channel seed 8095 at 0.8 Gbit/s +4%, timing notes, Causes of the late runs). That run no longer slips only because no block passes on it now. The testbench rates from random start points were not measured again with the clip.
+- Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Clipping the word error to ±2 from phase lock to the second good sync (design review R52) removed the slips of four of the six sweep runs of R51 (0.8 Gbit/s -4% seeds 519 and 521, 1.2 Gbit/s +4% seeds 521 and 528). Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42) still slip 3 bits each, because a score block passes while the phase walks to a bit edge at the acquisition gains and phase lock rises with the phase there. From a random start, channel seed 8095 at 0.8 Gbit/s +4% slips 5 bits under set flags, because its first fine event exceeds the spacing error by about one run and a score block passes on the slowly slipping loop that this leaves (timing notes, Causes of the late runs). In a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) the clip took the runs with slips under set flags from 1 to 0, with 1 late run before and after, and in 480 random-start runs at 0.8 and 1.6 Gbit/s 1 run slips (seed 8095) and 3 are late, before and after. The testbench rates from random start points were not measured again.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
