@@ -611,10 +611,9 @@ of them pass.
      - Variant S, model sweep outside the test lists. At 0.8 Gbit/s -4%
        channel seeds 519 and 521 (enable at edges 27 and 37) and at 1.2
        Gbit/s +4% seeds 521 and 528 (edges 34 and 35) slipped 2 to 9 bits
-       with both flags set. The fine event left the integrator 6 to 11
-       codes off, and after phase lock the phase drifted to a bit edge at
-       the halved acquisition gains of R50, which pulled the error in too
-       slowly. At the full gains a noisy word moves the DCO by hundreds of
+       with both flags set. The integrator stood 6 to 9 codes off at phase
+       lock, and the phase then drifted to a bit edge at the halved
+       acquisition gains of R50, which pulled the error in too slowly. At the full gains a noisy word moves the DCO by hundreds of
        codes, which is why R50 halved them.
      - high
      - From phase lock to the second good sync the loop filter of variant S

@@ -1000,15 +1000,16 @@ previous word,
 The clip acts on the loop filter only. The acquisition gains stay on in
 that stretch so that the integrator still pulls in the few codes that the
 fine event leaves (its noise is near 5 codes at 1.6 GHz, and we saw up to
-11). At these gains one word error of 16 eighths moves the DCO by 512 codes
-for one word, about 4% of the frequency at 0.8 Gbit/s, while the mean
-error that holds the phase against the few codes left is well below one
-eighth per word. A run of noisy words can therefore walk the phase to a
-bit edge, where the phase detector gives no restoring error, and the loop
-slips under set flags. The clip removes most of that noise and keeps the
-mean error. At 0.8 Gbit/s one DCO code moves the channel frequency twice
-as far as at 1.6 Gbit/s, so the slips showed there most. Variant A takes
-the whole error. We did not measure the clip in variant A.
+9 at phase lock). At these gains one word error of 16 eighths moves the
+DCO by 512 codes for one word, about 4% of the frequency at 0.8 Gbit/s,
+while the mean error that holds the phase against the few codes left is
+well below one eighth per word. A run of noisy words can therefore walk
+the phase to a bit edge, where the phase detector gives no restoring
+error, and the loop slips under set flags. The clip removes most of that
+noise and keeps the mean error. At 0.8 Gbit/s one DCO code moves the
+channel frequency twice as far as at 1.6 Gbit/s, so the slips showed there
+most. Variant A takes the whole error. We did not measure the clip in
+variant A.
 
 The clip caps the proportional step at 64 codes at the reset gains, so a
 loop that passes the score while it still slips slowly (a frequency error
@@ -1458,6 +1459,13 @@ set there (its model figures are in the next section). The model table
 above was not run again with these rules, and ``make test-model-targets``
 misses the cases that the README lists.
 
+With the word error clipped in phase lock (design review R52) we ran the
+variant S tests again. Every run of the 1.6 and 0.8 Gbit/s, random-start,
+lost-sync, asymmetry, blank and cross-window tests locked within its bound
+without a slip, all 8 slip runs passed, 39 of 40 runs passed at 1.2
+Gbit/s (seed 409, as before), and ``make test-timing_rms`` measured 1.29%
+of *T*.
+
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1562,9 +1570,9 @@ which is why some of these runs are in time in the table above.
    * - model sweep, 0.8 Gbit/s -4% seeds 519 and 521 (edges 27, 37),
        1.2 Gbit/s +4% seeds 521 and 528 (edges 34, 35)
      - Slips with both flags set after phase lock and before the second
-       good sync. The fine event left the integrator 6 to 11 codes off,
-       and the phase drifted to a bit edge at the halved acquisition gains
-       of design review R50.
+       good sync. The integrator stood 6 to 9 codes off at phase lock, and
+       the phase drifted to a bit edge at the halved acquisition gains of
+       design review R50.
      - no slip, the word error clipped in phase lock (design review R52)
    * - model sweep, 0.8 Gbit/s -4% seeds 516 and 539 (edges 29, 42)
      - Slips with both flags set right after phase lock. At the
@@ -1813,7 +1821,7 @@ changes:
 Before the change 5 of the 30 lock runs and 3 of the 12 runs at 0 ppm
 missed the 3% target, and now none does. In the testbench, ``make
 test-va_timing_rms`` measures 1.8%, 1.7% and 1.5% at 1.55, 1.2 and 0.8
-Gbit/s (3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.2% in
+Gbit/s (3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.3% in
 variant S at 1.6 Gbit/s.
 
 At 0.8 Gbit/s and 0 ppm the step is exactly 2.0, so there the truncated

@@ -42,7 +42,7 @@ pclk domain                  clk domain
   after a candidate of the window before it, unless that candidate was
   followed by a pair over the run limit. The growth of the sync spacing per
   frame gives the frequency error, and in variant S the word error taken by
-  the loop is clipped from frequency lock to the second good sync. The lock detector
+  the loop is clipped from phase lock to the second good sync. The lock detector
   takes phase lock from a score of the crossings over blocks of words and
   drops it on a slip, seen on the syncs, or on a sustained phase error. In
   variant A the loop steers the NCO step and phase correction.
@@ -130,7 +130,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 20 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | The same from a start point at which the cross-window rule takes the runner-up of the second search window, 1.6 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 5,006 | `make test-lock_cross_window` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
-| Steady-state RMS timing error | at most 3% of T | 1.22% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
+| Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +633 ps, in the loop filter of `ag_tr` (last step of a fine-event correction into the integrator); A +715 ps, in the sync detector of `ag_tr` (reference time into a registered span of the cross-window rule); ACS loop +1,106 ps (S) and +1,105 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 140,515 in variant S (`ag_eq` 64,335, `ag_vit` 23,422, `ag_tr` 21,187, `ag_lvl` 13,678, `ag_regs` 13,219, `ag_cond` 4,163) and 148,597 in variant A (`ag_vit` 22,101, `ag_tr` 20,060, `ag_interp` 9,981) | `make synth`, `make synth-a` |
@@ -153,10 +153,10 @@ the build, and the test runner reads this list.
 
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given.
 - The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
-- `test-model-targets` 1 of 200 cases misses: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test.
+- `test-model-targets` 4 of 406 cases miss: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test, and the variant S cases `sweep_800-seed516-minus4`, `sweep_800-seed539-minus4` and `random_start_800-seed8095`, which slip under set lock flags for the causes given below.
 - Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
-- Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Clipping the word error to ±2 from phase lock to the second good sync (design review R52) removed the slips of four of the six sweep runs of R51 (0.8 Gbit/s -4% seeds 519 and 521, 1.2 Gbit/s +4% seeds 521 and 528). Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42) still slip 3 bits each, because a score block passes while the phase walks to a bit edge at the acquisition gains and phase lock rises with the phase there. From a random start, channel seed 8095 at 0.8 Gbit/s +4% slips 5 bits under set flags, because its first fine event exceeds the spacing error by about one run and a score block passes on the slowly slipping loop that this leaves (timing notes, Causes of the late runs). In a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) the clip took the runs with slips under set flags from 1 to 0, with 1 late run before and after, and in 480 random-start runs at 0.8 and 1.6 Gbit/s 1 run slips (seed 8095) and 3 are late, before and after. The testbench rates from random start points were not measured again.
+- Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Clipping the word error to ±2 from phase lock to the second good sync (design review R52) removed the slips of four of the six sweep runs of R51 (0.8 Gbit/s -4% seeds 519 and 521, 1.2 Gbit/s +4% seeds 521 and 528). Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42) still slip 3 bits each, because a score block passes while the phase walks to a bit edge at the acquisition gains and phase lock rises with the phase there. From a random start, channel seed 8095 at 0.8 Gbit/s +4% slips 5 bits under set flags, because its first fine event exceeds the spacing error by about one run and a score block passes on the slowly slipping loop that this leaves (timing notes, Causes of the late runs). In a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) the clip took the runs with slips under set flags from 1 to 0, with 1 late run before and after, and in 480 random-start runs at 0.8 and 1.6 Gbit/s 1 run slips (seed 8095) and 3 are late, before and after. The testbench random-start tests (`test-lock_random_start` and `test-lock_random_start_1600`, 20 runs each) pass with the clip and show no slip, and the rates from random start points in other testbench runs were not measured again.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
