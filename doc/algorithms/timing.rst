@@ -1757,6 +1757,14 @@ and 8095 in these runs, but it moved the lock bit by more than 100 bits in 72 of
 runs and made channel seed 405 of ``lock_1200`` (+4%, enable at edge 29)
 slip 12 bits under set flags, so it was not taken.
 
+For seeds 516 and 539 we also tried a condition on the tail of the score
+block: a block passes only when its last 32 words sum to at least a
+threshold as well. A threshold of 1 or 5 ended the slips of seed 539 only.
+A threshold of 8 ended both, but it moved the lock bit of 139 of the 1,440
+runs above by a block or more, made one random-start run late (channel
+seed 8551 at 1.6 Gbit/s +4%, 7,892 to 8,404 bits) and left seed 8095
+slipping, so it was not taken either.
+
 Timing error
 ~~~~~~~~~~~~
 
