@@ -1565,8 +1565,8 @@ which is why some of these runs are in time in the table above.
        words at the full acquisition gains after phase lock, where a DCO
        code at 0.8 Gbit/s is twice the step it is at 1.6 Gbit/s, and the
        timing noise crossed a bit edge.
-     - no slip, the word error clipped before the second good sync
-       (design review R52), lock at 4,613 bits in the model
+     - no slip, the word error clipped in phase lock (design review R52),
+       lock at 4,613 bits in the model
    * - model sweep, 0.8 Gbit/s -4% seeds 519 and 521 (edges 27, 37),
        1.2 Gbit/s +4% seeds 521 and 528 (edges 34, 35)
      - Slips with both flags set after phase lock and before the second
@@ -1589,13 +1589,13 @@ which is why some of these runs are in time in the table above.
        the integrator 61 codes (0.5%) high, which slips one bit every 50
        words or so. The search and tracking windows took 9T-9T pairs of
        68 + 71 and 65 + 72 eighths, and we did not find which end of the
-       spacing is off by the run. One score block
-       passed on that loop (33 against SCORE_MIN) and phase lock stayed
-       set for 256 words and 5 slips, until two blocks below zero cleared
-       it. The next sync then gave a fine event and the run relocked.
+       spacing is off by the run. One score block passed on that loop (33
+       against SCORE_MIN) and phase lock stayed set for 256 words and 5
+       slips, until two blocks below zero cleared it. The next sync gave a
+       fine event of +80 eighths, which took the integrator to code 2,999,
+       and the run relocked.
      - open, 5 slips under set flags, lock at 6,897 bits (7,411 before
-       design review R52). The second fine event (+142 against about +71)
-       exceeds the spacing error in the same way
+       design review R52)
 
 Sweep outside the test lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1696,8 +1696,8 @@ review R50 (variant S, seeds 516, 519, 539 and 521 at 0.8 Gbit/s -4%,
 enable at edges 29, 27, 42 and 37, and seeds 521 and 528 at 1.2 Gbit/s
 +4%, edges 34 and 35). No window in them took a marked ``best``. With the
 word error clipped in phase lock (section "Gains", design review R52)
-seeds 519 and 521 no longer slip, and seeds 516 and 539 still slip 3 bits
-each (section "Causes of the late runs").
+seeds 519, 521 (both rates) and 528 no longer slip, and seeds 516 and 539
+still slip 3 bits each (section "Causes of the late runs").
 
 We then swept the model again in variant S, before and after the clip:
 
@@ -1750,18 +1750,19 @@ The slip of the sweep before the clip is seed 519 (0.8 Gbit/s -4%, edge
 start at bit 1,468, edge 47) in both, and the late runs are the same in
 both (seed 511 at 1.6 Gbit/s +4% in the sweep, 8,339 bits, and channel
 seeds 8212, 8181 and 8515 from random starts). Channel seed 8146 at 1.6
-Gbit/s -4%, which never locked before, now locks at 2,745 bits. No other
-lock bit moved by more than 100 bits. A clip that started at frequency
-lock (±4 or ±5 before phase lock) also ended the slips of seeds 516, 539
-and 8095 in these runs, but it moved the lock bit by more than 100 bits in 72 of the 960 sweep
-runs and made channel seed 405 of ``lock_1200`` (+4%, enable at edge 29)
-slip 12 bits under set flags, so it was not taken.
+Gbit/s -4% locked at bit 2,745 in both, and before the clip it lost phase
+lock later without a slip. No other lock bit moved by more than 100 bits.
+A clip that started at frequency lock (±4 or ±5 before phase lock) also
+ended the slips of seeds 516, 539 and 8095 in these runs, but it moved the
+lock bit by more than 100 bits in 72 of the 960 sweep runs and made
+channel seed 405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits
+under set flags, so it was not taken.
 
 For seeds 516 and 539 we also tried a condition on the tail of the score
 block: a block passes only when its last 32 words sum to at least a
 threshold as well. A threshold of 1 or 5 ended the slips of seed 539 only.
 A threshold of 8 ended both, but it moved the lock bit of 139 of the 1,440
-runs above by a block or more, made one random-start run late (channel
+runs above by more than 100 bits, made one random-start run late (channel
 seed 8551 at 1.6 Gbit/s +4%, 7,892 to 8,404 bits) and left seed 8095
 slipping, so it was not taken either.
 
