@@ -613,8 +613,9 @@ of them pass.
        Gbit/s +4% seeds 521 and 528 (edges 34 and 35) slipped 2 to 9 bits
        with both flags set. The integrator stood 6 to 9 codes off at phase
        lock, and the phase then drifted to a bit edge at the halved
-       acquisition gains of R50, which pulled the error in too slowly. At the full gains a noisy word moves the DCO by hundreds of
-       codes, which is why R50 halved them.
+       acquisition gains of R50, which pulled the error in too slowly. At
+       the full gains a noisy word moves the DCO by hundreds of codes,
+       which is why R50 halved them.
      - high
      - From phase lock to the second good sync the loop filter of variant S
        takes the word error clipped to ±2 at the acquisition gains, from
