@@ -14,9 +14,9 @@ model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
 The review of the first fixes for those two slips gave R47 to R49.
 The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
-gave R50. A sweep of the model outside the test lists gave R51. A core
-reset against the APB answer, worked through at the sign-off clocks, gave
-R52.
+gave R50. A sweep of the model outside the test lists gave R51, and the
+slips under set flags that it still found gave R53. A core reset against
+the APB answer, worked through at the sign-off clocks, gave R52.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -581,15 +581,10 @@ of them pass.
        bit edge and the run slipped 7 bits after lock, so data was passed
        as good. Every window decision was right.
      - high
-     - In variant S the shifts are ``min(KP_ACQ + 1, 15)`` and
-       ``min(KI_ACQ + 1, 15)`` while phase lock is set and ``good`` is
-       below 2, from the flags registered after the previous word. The
-       full acquisition gains apply only before phase lock. Variant A
-       keeps them, because halving them there took its RMS timing error
-       at 0.8 Gbit/s over 3% of *T*.
-     - ``test_halved_acquisition_gains_in_phase_lock_below_two_good_syncs``,
-       ``test_halving_follows_phase_lock_before_the_word``,
-       ``ap_gear_locked_acquisition``, the named model case
+     - In variant S the loop keeps the acquisition gains up to the second
+       good sync and takes the word error clipped to ±2 in phase lock (R53).
+     - ``test_word_error_clipped_in_phase_lock_below_two_good_syncs``,
+       ``ap_word_error_clipped``, the named model case
        ``lock_800-seed505-plus4``, ``test-lock_800``
    * - R51
      - Variant S, model sweep outside the test lists at 0.8 and 1.2
@@ -634,3 +629,27 @@ of them pass.
      - ``test-apb_reset_race`` (``rst_n`` swept over the handshake at
        ``pclk`` 40, 100, 450 and 600 MHz), ``ap_rdata_stable_while_sampled``,
        ``ap_ready_when_idle``, ``ap_rdata_held`` in ``make formal-regs``
+   * - R53
+     - Variant S, model sweep outside the test lists. At 0.8 Gbit/s -4%
+       channel seeds 519 and 521 (enable at edges 27 and 37) and at 1.2
+       Gbit/s +4% seeds 521 and 528 (edges 34 and 35) slipped 2 to 9 bits
+       with both flags set. The integrator stood 6 to 9 codes off at phase
+       lock, and the phase then drifted to a bit edge at the halved
+       acquisition gains of R50, which pulled the error in too slowly. At
+       the full gains a noisy word moves the DCO by hundreds of codes,
+       which is why R50 halved them.
+     - high
+     - From phase lock to the second good sync the loop filter of variant S
+       takes the word error clipped to ±2 at the acquisition gains, from
+       the flags and ``good`` registered after the previous word. The
+       halving of R50 is gone. Variant A takes the whole error. Seeds 516
+       and 539 at 0.8 Gbit/s -4% (edges 29 and 42), where phase lock rises
+       with the phase already at a bit edge, still slip and are listed as
+       known issues.
+     - ``test_word_error_clipped_in_phase_lock_below_two_good_syncs``,
+       ``test_clip_follows_phase_lock_and_good_before_the_word``,
+       ``test_twin_clips_the_word_error_in_phase_lock_of_variant_s_only``,
+       ``ap_word_error_clipped`` and ``ap_word_error_whole`` in every
+       top-level test, the named model cases ``sweep_800-seed519-minus4``,
+       ``sweep_800-seed521-minus4``, ``sweep_1200-seed521-plus4`` and
+       ``sweep_1200-seed528-plus4`` of ``test-model-targets``

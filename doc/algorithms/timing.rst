@@ -834,13 +834,14 @@ The integrator ``I`` holds the frequency in 2^-16 codes. Its start value is
 
 .. code-block:: text
 
-   P(n) = E(n) * 2^(24 - KP)            proportional term
-   G(n) = E(n) * 2^(16 - KI)            integral term
+   P(n) = Ec(n) * 2^(24 - KP)           proportional term
+   G(n) = Ec(n) * 2^(16 - KI)           integral term
    raw  = (I + P(n)) >> 16
    dco  = clampw(raw, DCO_MIN, DCO_MAX)
    I    = clampw(I + G(n) + q2, DCO_MIN * 65536, DCO_MAX * 65536)
 
-where ``q2`` is the value due at this step (zero if none) and ``clampw(v,
+where ``Ec(n)`` is the word error as the loop takes it (section "Gains"),
+``q2`` is the value due at this step (zero if none) and ``clampw(v,
 lo, hi)`` is ``lo`` if ``v < lo``, else ``hi`` if ``v > hi``, else ``v``.
 The DCO word uses the integrator before the update of the same word. For a
 word with ``def(n)`` set, ``P(n) = G(n) = 0`` and ``I`` keeps its value, so
@@ -961,8 +962,8 @@ effect from the next word. ``good`` is 0 whenever ``plock`` is 0:
      - ``KI_ACQ``
    * - 1
      - 0, 1
-     - ``min(KP_ACQ + 1, 15)`` in variant S, ``KP_ACQ`` in variant A
-     - ``min(KI_ACQ + 1, 15)`` in variant S, ``KI_ACQ`` in variant A
+     - ``KP_ACQ``
+     - ``KI_ACQ``
    * - 1
      - 2 to 5
      - ``max(KP_TRK - 1, 0)``
@@ -989,17 +990,34 @@ at 1.6 GHz within half a bit, and the tracking gear about 2.5, which is why
 neither may take over straight after the fine event. No gear change moves
 integrator state.
 
-In variant S the acquisition gains are halved from phase lock to the
-second good sync. At 0.8 Gbit/s one DCO code moves the channel frequency
-twice as far as at 1.6 Gbit/s, and with the full gains the timing noise
-walked the phase across a bit edge in that stretch. Channel seed 505 at
-+4% ran 817 words at the full acquisition gains after phase lock and
-slipped 7 bits, with every window decision right. Variant A keeps the full
-gains, because halving them raised the RMS timing error of channel seed
-4600 at 0.8 Gbit/s and +4% from 2.85% to 3.10% of *T*, over the 3% limit
-of the specification. Moving to the middle gear as soon as phase lock sets
-also ends the slips of seed 505, but it broke the lock runs of channel
-seeds 1700, 1703 and 1902.
+In variant S the loop takes the word error clipped from phase lock to the
+second good sync. With ``plock`` and ``good`` as they stand after the
+previous word,
+
+.. code-block:: text
+
+   Ec(n) = clampw(E(n), -2, 2)    plock = 1, good < 2
+   Ec(n) = E(n)                   otherwise, and in variant A always
+
+The clip acts on the loop filter only. The acquisition gains stay on in
+that stretch so that the integrator still pulls in the few codes that the
+fine event leaves (its noise is near 5 codes at 1.6 GHz, and we saw up to
+9 at phase lock). At these gains one word error of 16 eighths moves the
+DCO by 512 codes for one word, about 4% of the frequency at 0.8 Gbit/s,
+while the mean error that holds the phase against the few codes left is
+well below one eighth per word. A run of noisy words can therefore walk
+the phase to a bit edge, where the phase detector gives no restoring
+error, and the loop slips under set flags. The clip removes most of that
+noise and keeps the mean error. At 0.8 Gbit/s one DCO code moves the
+channel frequency twice as far as at 1.6 Gbit/s, so the slips showed there
+most. Variant A takes the whole error. We did not measure the clip in
+variant A.
+
+The clip caps the proportional step at 64 codes at the reset gains, so a
+loop that passes the score while it still slips slowly (a frequency error
+of about 0.5%, as a fine event one run off leaves) cannot pull in under
+it. The clip starts at phase lock and not at frequency lock for the reason
+given in section "Sweep outside the test lists".
 
 The tracking gains set the steady-state timing error. In lock at 20 dB the
 word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
@@ -1443,6 +1461,13 @@ set there (its model figures are in the next section). The model table
 above was not run again with these rules, and ``make test-model-targets``
 misses the cases that the README lists.
 
+With the word error clipped in phase lock (design review R53) we ran the
+variant S tests again. Every run of the 1.6 and 0.8 Gbit/s, random-start,
+lost-sync, asymmetry, blank and cross-window tests locked within its bound
+without a slip, all 8 slip runs passed, 39 of 40 runs passed at 1.2
+Gbit/s (seed 409, as before), and ``make test-timing_rms`` measured 1.29%
+of *T*.
+
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1542,8 +1567,37 @@ which is why some of these runs are in time in the table above.
        words at the full acquisition gains after phase lock, where a DCO
        code at 0.8 Gbit/s is twice the step it is at 1.6 Gbit/s, and the
        timing noise crossed a bit edge.
-     - no slip, the acquisition gains halved in phase lock in variant S
-       (design review R50), lock at 4,613 bits in the model
+     - no slip, the word error clipped in phase lock (design review R53),
+       lock at 4,613 bits in the model
+   * - model sweep, 0.8 Gbit/s -4% seeds 519 and 521 (edges 27, 37),
+       1.2 Gbit/s +4% seeds 521 and 528 (edges 34, 35)
+     - Slips with both flags set after phase lock and before the second
+       good sync. The integrator stood 6 to 9 codes off at phase lock, and
+       the phase drifted to a bit edge at the halved acquisition gains of
+       design review R50.
+     - no slip, the word error clipped in phase lock (design review R53)
+   * - model sweep, 0.8 Gbit/s -4% seeds 516 and 539 (edges 29, 42)
+     - Slips with both flags set right after phase lock. At the
+       acquisition gains before phase lock the phase walked from the bit
+       centre to a bit edge over the last 40 to 60 words of a score block,
+       and the block still passed (50 and 33 against SCORE_MIN) because
+       its earlier words lay near the centre. The phase sat within a tenth
+       of a bit of the edge when phase lock rose.
+     - open (design review R53), 3 slips each, lock at 4,953 and 4,954 bits
+   * - model, random start, 0.8 Gbit/s +4%, channel seed 8095, start at
+       bit 1,468, enable at edge 47
+     - The first fine event read -661 eighths, where the integrator
+       before it (code 2,503 against 3,000) gives about -590, and left
+       the integrator 61 codes (0.5%) high, which slips one bit every 50
+       words or so. The search and tracking windows took 9T-9T pairs of
+       68 + 71 and 65 + 72 eighths, and we did not find which end of the
+       spacing is off by the run. One score block passed on that loop (33
+       against SCORE_MIN) and phase lock stayed set for 256 words and 5
+       slips, until two blocks below zero cleared it. The next sync gave a
+       fine event of +80 eighths, which took the integrator to code 2,999,
+       and the run relocked.
+     - open, 5 slips under set flags, lock at 6,897 bits (7,411 before
+       design review R53)
 
 Sweep outside the test lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1639,14 +1693,80 @@ search window was the sync, and its stored candidate was kept out of the
 cross-window rule, so the clear winner of the second window became the
 reference. The median lock bit did not move in any group.
 
-Six runs still slip with the flags set (variant S, seeds 516, 519, 539 and
-521 at 0.8 Gbit/s -4%, enable at edges 29, 27, 42 and 37, and seeds 521
-and 528 at 1.2 Gbit/s +4%, edges 34 and 35). No window in them took a
-marked ``best``. Their slips come after phase lock and before the second
-good sync, while the loop runs at the halved acquisition gains of design
-review R50. The refusal leaves these six runs as they were, and so did
-clearing phase lock on a wide span before ``held``, with or without a fine
-event.
+Six runs slipped with the flags set under the acquisition gear of design
+review R50 (variant S, seeds 516, 519, 539 and 521 at 0.8 Gbit/s -4%,
+enable at edges 29, 27, 42 and 37, and seeds 521 and 528 at 1.2 Gbit/s
++4%, edges 34 and 35). No window in them took a marked ``best``. With the
+word error clipped in phase lock (section "Gains", design review R53)
+seeds 519, 521 (both rates) and 528 no longer slip, and seeds 516 and 539
+still slip 3 bits each (section "Causes of the late runs").
+
+We then swept the model again in variant S, before and after the clip:
+
+- 0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, CTRL.ENABLE
+  at edges 27, 36 and 45 and once more from a random start point with a
+  random edge from 25 to 50, 16,000 bits per run (960 runs);
+- the random-start cases of ``test_target_random_start_slips_s`` and 140
+  more from the same draw at 0.8 and 1.6 Gbit/s, 10,256 bits per run (480
+  runs).
+
+A run is late when both flags settle more than 8,000 bits after channel
+edge 0, and a slip counts while both flags are set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Rule
+     - By 8,000 bits
+     - Late
+     - Never
+     - Slip under set flags
+   * - Sweep (960)
+     - before
+     - 959
+     - 1
+     - 0
+     - 1
+   * - Sweep (960)
+     - now
+     - 959
+     - 1
+     - 0
+     - 0
+   * - Random start (480)
+     - before
+     - 476
+     - 3
+     - 1
+     - 1
+   * - Random start (480)
+     - now
+     - 477
+     - 3
+     - 0
+     - 1
+
+The slip of the sweep before the clip is seed 519 (0.8 Gbit/s -4%, edge
+27). The slip from a random start is channel seed 8095 (0.8 Gbit/s +4%,
+start at bit 1,468, edge 47) in both, and the late runs are the same in
+both (seed 511 at 1.6 Gbit/s +4% in the sweep, 8,339 bits, and channel
+seeds 8212, 8181 and 8515 from random starts). Channel seed 8146 at 1.6
+Gbit/s -4% locked at bit 2,745 in both, and before the clip it lost phase
+lock later without a slip. No other lock bit moved by more than 100 bits.
+A clip that started at frequency lock (±4 or ±5 before phase lock) also
+ended the slips of seeds 516, 539 and 8095 in these runs, but it moved the
+lock bit by more than 100 bits in 72 of the 960 sweep runs and made
+channel seed 405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits
+under set flags, so it was not taken.
+
+For seeds 516 and 539 we also tried a condition on the tail of the score
+block: a block passes only when its last 32 words sum to at least a
+threshold as well. A threshold of 1 or 5 ended the slips of seed 539 only.
+A threshold of 8 ended both, but it moved the lock bit of 139 of the 1,440
+runs above by more than 100 bits, made one random-start run late (channel
+seed 8551 at 1.6 Gbit/s +4%, 7,892 to 8,404 bits) and left seed 8095
+slipping, so it was not taken either.
 
 Timing error
 ~~~~~~~~~~~~
@@ -1712,7 +1832,7 @@ changes:
 Before the change 5 of the 30 lock runs and 3 of the 12 runs at 0 ppm
 missed the 3% target, and now none does. In the testbench, ``make
 test-va_timing_rms`` measures 1.8%, 1.7% and 1.5% at 1.55, 1.2 and 0.8
-Gbit/s (3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.2% in
+Gbit/s (3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.3% in
 variant S at 1.6 Gbit/s.
 
 At 0.8 Gbit/s and 0 ppm the step is exactly 2.0, so there the truncated

@@ -206,7 +206,7 @@ class TimingLoop:
     captured the word on adc_data.
     """
 
-    LOCKED_ACQ_STEP = 1  # acquisition shifts added in phase lock
+    LOCKED_CLIP = 2  # word error limit from phase lock to the second good sync
 
     def __init__(
         self,
@@ -648,7 +648,8 @@ class TimingLoop:
 
         # Loop step with the gear chosen by plock and good before this word
         kp, ki = self.gear_shifts(plock_before, good_before)
-        result = self._loop_step(phase_error, defect, due, kp, ki)
+        loop_error = self.loop_error(phase_error, plock_before, good_before)
+        result = self._loop_step(loop_error, defect, due, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value,
         # because a false confirmation can leave it outside the sync window.
@@ -669,18 +670,20 @@ class TimingLoop:
         )
         return result
 
+    def loop_error(self, phase_error, plock, good):
+        """Word error that the loop filter takes, with plock and good
+        before the word. From phase lock to the second good sync variant S
+        clips it, so the acquisition gains still pull in the integrator
+        while a run of noisy words cannot walk the phase to a bit edge."""
+        if self.LOCKED_CLIP and plock and good < ACQUIRED_GOOD:
+            return _clampw(phase_error, -self.LOCKED_CLIP, self.LOCKED_CLIP)
+        return phase_error
+
     def gear_shifts(self, plock, good):
         """KP and KI shifts of the live gain word for plock and good."""
         if good < ACQUIRED_GOOD:
             kp = (self.gain >> C.LG_KP_ACQ) & 0xF
             ki = (self.gain >> C.LG_KI_ACQ) & 0xF
-
-            # Halved acquisition gains from phase lock to the second good sync.
-            # At 0.8 Gbit/s a DCO code is twice the step it is at 1.6 Gbit/s,
-            # and the full gains let the phase noise cross a bit edge.
-            if plock:
-                kp = min(kp + self.LOCKED_ACQ_STEP, 15)
-                ki = min(ki + self.LOCKED_ACQ_STEP, 15)
             return kp, ki
         kp = (self.gain >> C.LG_KP_TRK) & 0xF
         ki = (self.gain >> C.LG_KI_TRK) & 0xF
@@ -754,7 +757,7 @@ class NcoLoop(TimingLoop):
     the results of TimingLoop. "dco" holds the step, as SNAP_DCO reads it.
     """
 
-    LOCKED_ACQ_STEP = 0  # halving raises the RMS timing error at 0.8 Gbit/s
+    LOCKED_CLIP = 0  # variant A takes the whole word error
 
     def __init__(
         self,

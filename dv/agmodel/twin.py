@@ -184,9 +184,9 @@ class RealSync(timing.TimingLoop):
 
 
 class RealSyncA(RealSync):
-    """Variant A keeps the full acquisition gains in phase lock."""
+    """Variant A takes the whole word error in every gear."""
 
-    LOCKED_ACQ_STEP = timing.NcoLoop.LOCKED_ACQ_STEP
+    LOCKED_CLIP = timing.NcoLoop.LOCKED_CLIP
 
 
 def crossing_score(fraction):
@@ -340,7 +340,8 @@ class Twin:
         # sync detector and lock
         event, flock_before, plock_before, good_before = self.sync.detect(positions, score, defect)
         kp, ki = self.sync.gains(plock_before, good_before)
-        result = self._loop(phase_error, defect, event, kp, ki)
+        loop_error = self.sync.loop_error(phase_error, plock_before, good_before)
+        result = self._loop(loop_error, defect, event, kp, ki)
 
         # A lost frequency lock restarts the frequency from its start value
         if flock_before and not self.sync.flock:

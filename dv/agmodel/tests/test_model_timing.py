@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
-from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
+from agmodel.timing import NcoLoop, PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -1174,33 +1174,27 @@ def test_tracking_gains_from_six_good_syncs(good):
 
 
 @pytest.mark.parametrize("good", [0, 1])
-def test_halved_acquisition_gains_in_phase_lock_below_two_good_syncs(good):
+def test_word_error_clipped_in_phase_lock_below_two_good_syncs(good):
     loop = _locked(good)
-    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 16  # KP_ACQ + 1 = 4
-    assert loop.integrator == BASE + 3 * (1 << 11)  # KI_ACQ + 1 = 5
+    result = loop.step([5, -10, 30, 30])
+    assert result["phase_error"] == 3
+    assert result["dco"] == 15000 + 2 * 32  # KP_ACQ = 3, error clipped to 2
+    assert loop.integrator == BASE + 2 * (1 << 12)  # KI_ACQ = 4
 
 
-@pytest.mark.parametrize("good", [0, 1])
-def test_full_acquisition_gains_in_frequency_lock_alone(good):
-    loop = _locked(good, plock=0)
-    assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
-    assert loop.integrator == BASE + 3 * (1 << 12)
+@pytest.mark.parametrize("word, error", [([5, -10, 30, 30], 3), ([-5, 5, -30, 5], 7)])
+def test_whole_word_error_in_frequency_lock_alone(word, error):
+    loop = _locked(0, plock=0)
+    assert loop.step(word)["dco"] == 15000 + error * 32
+    assert loop.integrator == BASE + error * (1 << 12)
 
 
-@pytest.mark.parametrize(
-    "loop_gain, kp, ki",
-    [
-        (0xE, 15, 1),  # KP_ACQ = 14, KI_ACQ = 0
-        (0xF, 15, 1),  # KP_ACQ = 15 stays
-        (0xF0, 1, 15),  # KI_ACQ = 15 stays
-        (0xDF, 15, 14),  # KP_ACQ = 15, KI_ACQ = 13
-    ],
-)
-def test_halved_acquisition_shifts_stop_at_fifteen(loop_gain, kp, ki):
-    loop = _locked(1, loop_gain=loop_gain)
-    loop.step([5, -10, 30, 30])
-    assert loop.dco == (BASE + 3 * (1 << (24 - kp))) >> 16
-    assert loop.integrator == BASE + 3 * (1 << (16 - ki))
+def test_variant_a_takes_the_whole_word_error_in_phase_lock():
+    loop = NcoLoop()
+    loop.flock = loop.refok = loop.plock = 1
+    loop.integrator = before = 20000 * 65536
+    assert loop.step([5, -10, 30, 30])["phase_error"] == 3
+    assert loop.integrator == before - 3 * (1 << 12)
 
 
 class _PlockAt:
@@ -1215,21 +1209,21 @@ class _PlockAt:
         return event
 
 
-def test_halving_follows_phase_lock_before_the_word():
-    # Phase lock set in this word, so the word still runs at the full gains
+def test_clip_follows_phase_lock_and_good_before_the_word():
+    # Phase lock set in this word, which still takes the whole error
     loop = _locked(0, plock=0)
     loop._sync_timing = _PlockAt(loop, 1)
     assert loop.step([5, -10, 30, 30])["dco"] == 15000 + 3 * 32
     assert loop.integrator == BASE + 3 * (1 << 12)
 
-    # Cleared in this word, which still runs at the halved gains
-    loop._sync_timing = _PlockAt(loop, 0)
+    # The word that reaches two good syncs is still clipped, the next is not
+    loop._sync_timing = _GoodAt(loop, 2)
     before = loop.integrator
-    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 16
-    assert loop.integrator == before + 3 * (1 << 11)
+    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 2 * 32
+    assert loop.integrator == before + 2 * (1 << 12)
     before = loop.integrator
-    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 32
-    assert loop.integrator == before + 3 * (1 << 12)
+    assert loop.step([5, -10, 30, 30])["dco"] == (before >> 16) + 3 * 4
+    assert loop.integrator == before + 3 * (1 << 8)
 
 
 def test_middle_gear_stops_at_zero_shift():
