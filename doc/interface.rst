@@ -543,7 +543,10 @@ and ignore writes. Classes:
      - RW
      - 0x362
      - [3:0] MU shift, [7:4] LEVEL shift, [8] LMS_EN, [9] LEVEL_EN.
-       Group 3. Both loops run from reset, with MU 2 and LEVEL 6.
+       Group 3. Both loops are on from reset, with MU 2 and LEVEL 6. They
+       learn only from words in phase lock, and where phase lock falls
+       they return to the sets of the last run start or commit (adaptation
+       notes, section "Phase lock").
    * - 0x300 + 4i
      - SNAP_COEF0 to SNAP_COEF10
      - status

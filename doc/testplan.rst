@@ -368,6 +368,9 @@ Where two outcomes are both legal, either one is enough.
        ``live_coefficients_frozen_by_defect``,
        ``live_levels_frozen_by_defect``
      - ``adapt_commit``
+   * - ``live_coefficients_reloaded_at_lock_fall``,
+       ``live_levels_reloaded_at_lock_fall``
+     - ``slip``
    * - ``irq_bit_0`` to ``irq_bit_6``, ``sync_miss_counted``,
        ``lock_loss_counted``, ``no_lock_loss_at_disable``,
        ``defect_end_at_disable``,
@@ -689,10 +692,11 @@ testbench.
        ``snapshot_lock_words``, ``snapshot_in_defect``,
        ``quality_over_defect``
    * - ``ag_eq_chk``
-     - ``live_coefficients_adapted``, ``live_coefficients_frozen_by_defect``
+     - ``live_coefficients_adapted``, ``live_coefficients_frozen_by_defect``,
+       ``live_coefficients_reloaded_at_lock_fall``
    * - ``ag_lvl_chk``
      - ``live_levels_adapted``, ``live_levels_frozen_by_defect``,
-       ``commit_on_saturated_word``
+       ``commit_on_saturated_word``, ``live_levels_reloaded_at_lock_fall``
    * - ``ag_interp_chk``
      - ``va_count_down_fill_0`` to ``va_count_down_fill_3``,
        ``va_count_up_fill_0`` to ``va_count_up_fill_3``,
@@ -729,6 +733,14 @@ Decisions
 - The directed run ``lock_cross_window`` is a model case as well, at its
   enable edge, and there the model must also take the runner-up of the
   second search window by the cross-window rule.
+- The fixed bit offset of the interface specification (D = 3) is checked
+  on the bit-exact model without an alignment search, in
+  ``test_model_centre.py``. 32 lock runs from ±4% (16 per variant, 1.6
+  Gbit/s in variant S and 1.55 Gbit/s in variant A) and 12 runs at 0 ppm
+  with a channel rate step of ±1% at bit 14,000 start at random points of
+  the frame with CTRL.ENABLE at a random edge from 25 to 50. After the last
+  rise of phase lock and 256 more words, fewer than 5% of the bits may
+  differ from the channel bits of instants 4n-3 to 4n.
 - The register mirror takes the reset values of LOCK_CFG and LOCK_TIME
   from the field tables of the timing notes.
 - Bits are compared with the recorded data after one alignment shift per

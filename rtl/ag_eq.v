@@ -7,6 +7,7 @@ module ag_eq (
     cond_word_s3,
     cond_defect_s3,
     cond_marker_s3,
+    tr_phase_lock,
     regs_coef,
     regs_adapt,
     regs_commit_mask,
@@ -24,6 +25,7 @@ module ag_eq (
     eq_err_defect,
     eq_err_sumsq,
     eq_lvl_word,
+    eq_lvl_lock,
     eq_lvl_bundle
 );
 
@@ -36,6 +38,7 @@ module ag_eq (
   input wire [AG_CWORD_W-1:0] cond_word_s3;
   input wire cond_defect_s3;
   input wire cond_marker_s3;
+  input wire tr_phase_lock;
   input wire [AG_COEF_BUS_W-1:0] regs_coef;
   input wire [AG_ADAPT_W-1:0] regs_adapt;
   input wire [AG_NGRP-1:0] regs_commit_mask;
@@ -53,6 +56,7 @@ module ag_eq (
   output wire eq_err_defect;
   output wire [AG_ERRSQ_W-1:0] eq_err_sumsq;
   output wire [AG_YWORD_W-1:0] eq_lvl_word;  // word m while word m + AG_D_LVL is in stage 1
+  output wire eq_lvl_lock;  // phase lock after word m
   output wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;
 
   localparam integer WINDOW_W = (AG_NTAP - 1 + AG_NLANE) * AG_CW;
@@ -67,11 +71,14 @@ module ag_eq (
   wire [WINDOW_W-1:0] eq_window_s1;
   wire [4*AG_CWORD_W-1:0] eq_window_g0;
   wire [AG_YWORD_W-1:0] eq_y_e0;
+  wire eq_lock_e0;
   wire [AG_BUNDLE_W-1:0] eq_fifo_head;
   wire eq_pair;
 
   // ADAPTATION
   wire [GRAD_BUS_W-1:0] eq_grad;
+  wire eq_grad_lock;
+  wire eq_grad_fall;
 
   // WORD LINES AND BUNDLE FIFO
   ag_eq_line u_line (
@@ -83,6 +90,7 @@ module ag_eq (
       .eq_stage_valid(eq_valid_q),
       .eq_valid_s4   (eq_valid_s4),
       .eq_word_s4    (eq_word_s4),
+      .tr_phase_lock (tr_phase_lock),
       .vit_valid     (vit_valid),
       .vit_bits      (vit_bits),
       .vit_defect    (vit_defect),
@@ -91,8 +99,10 @@ module ag_eq (
       .eq_window_s1  (eq_window_s1),
       .eq_window_g0  (eq_window_g0),
       .eq_y_e0       (eq_y_e0),
+      .eq_lock_e0    (eq_lock_e0),
       .eq_fifo_head  (eq_fifo_head),
       .eq_lvl_word   (eq_lvl_word),
+      .eq_lvl_lock   (eq_lvl_lock),
       .eq_lvl_bundle (eq_lvl_bundle)
   );
 
@@ -105,9 +115,12 @@ module ag_eq (
       .eq_pair      (eq_pair),
       .eq_window_g0 (eq_window_g0),
       .eq_y_e0      (eq_y_e0),
+      .eq_lock_e0   (eq_lock_e0),
       .eq_fifo_head (eq_fifo_head),
       .lvl_ideal    (lvl_ideal),
       .eq_grad      (eq_grad),
+      .eq_grad_lock (eq_grad_lock),
+      .eq_grad_fall (eq_grad_fall),
       .eq_err_valid (eq_err_valid),
       .eq_err_defect(eq_err_defect),
       .eq_err_sumsq (eq_err_sumsq)
@@ -124,6 +137,8 @@ module ag_eq (
       .regs_adapt      (regs_adapt),
       .regs_commit_mask(regs_commit_mask),
       .eq_grad         (eq_grad),
+      .eq_grad_lock    (eq_grad_lock),
+      .eq_grad_fall    (eq_grad_fall),
       .eq_coef_live    (eq_coef_live)
   );
 

@@ -7,9 +7,12 @@ module ag_eq_grad (
     eq_pair,
     eq_window_g0,
     eq_y_e0,
+    eq_lock_e0,
     eq_fifo_head,
     lvl_ideal,
     eq_grad,
+    eq_grad_lock,
+    eq_grad_fall,
     eq_err_valid,
     eq_err_defect,
     eq_err_sumsq
@@ -33,9 +36,12 @@ module ag_eq_grad (
   input wire eq_pair;  // word m + 25 at the input pairs bundle m
   input wire [WINDOW_W-1:0] eq_window_g0;  // one word after pairing
   input wire [AG_YWORD_W-1:0] eq_y_e0;
+  input wire eq_lock_e0;
   input wire [AG_BUNDLE_W-1:0] eq_fifo_head;
   input wire [AG_LVL_BUS_W-1:0] lvl_ideal;
   output wire [GRAD_BUS_W-1:0] eq_grad;
+  output wire eq_grad_lock;  // phase lock after the word of eq_grad
+  output wire eq_grad_fall;  // phase lock fell at the word of eq_grad
   output wire eq_err_valid;
   output wire eq_err_defect;
   output wire [AG_ERRSQ_W-1:0] eq_err_sumsq;
@@ -43,6 +49,7 @@ module ag_eq_grad (
   // PAIRING
   wire                                eq_advance;
   reg        [          AG_NLANE-1:0] eq_prev_bits_q;  // decisions of bundle m-1
+  reg                                 eq_prev_lock_q;  // phase lock after word m-1
 
   // ERROR STAGE
   wire       [        2*AG_NLANE-1:0] eq_decisions_e0;
@@ -52,12 +59,16 @@ module ag_eq_grad (
   reg        [AG_NLANE*AG_QERR_W-1:0] eq_qerr_e1;
   reg                                 eq_defect_e1;
   reg                                 eq_paired_e1;
+  reg                                 eq_lock_e1;
+  reg                                 eq_fall_e1;
 
   // GRADIENT STAGE
   reg        [        GRAD_BUS_W-1:0] eq_grad_g0;
   reg        [        AG_ERRSQ_W-1:0] eq_sumsq_g0;
   reg        [        GRAD_BUS_W-1:0] eq_grad_q;
   reg                                 eq_grad_defect_q;
+  reg                                 eq_grad_lock_q;
+  reg                                 eq_grad_fall_q;
   reg        [        AG_ERRSQ_W-1:0] eq_sumsq_q;
   reg                                 eq_err_valid_q;
 
@@ -87,10 +98,13 @@ module ag_eq_grad (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_prev_bits_q <= {AG_NLANE{1'b0}};
+      eq_prev_lock_q <= 1'b0;
     end else if (!regs_enable) begin
       eq_prev_bits_q <= {AG_NLANE{1'b0}};
+      eq_prev_lock_q <= 1'b0;
     end else if (eq_pair) begin
       eq_prev_bits_q <= eq_fifo_head[AG_NLANE-1:0];
+      eq_prev_lock_q <= eq_lock_e0;
     end
   end
 
@@ -140,10 +154,16 @@ module ag_eq_grad (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_paired_e1 <= 1'b0;
+      eq_lock_e1   <= 1'b0;
+      eq_fall_e1   <= 1'b0;
     end else if (!regs_enable) begin
       eq_paired_e1 <= 1'b0;
+      eq_lock_e1   <= 1'b0;
+      eq_fall_e1   <= 1'b0;
     end else if (eq_advance) begin
       eq_paired_e1 <= eq_pair;
+      eq_lock_e1   <= eq_lock_e0;
+      eq_fall_e1   <= eq_prev_lock_q & ~eq_lock_e0;
     end
   end
 
@@ -185,7 +205,22 @@ module ag_eq_grad (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_grad_lock_q <= 1'b0;
+      eq_grad_fall_q <= 1'b0;
+    end else if (!regs_enable) begin
+      eq_grad_lock_q <= 1'b0;
+      eq_grad_fall_q <= 1'b0;
+    end else if (eq_advance) begin
+      eq_grad_lock_q <= eq_lock_e1;
+      eq_grad_fall_q <= eq_fall_e1;
+    end
+  end
+
   assign eq_grad       = eq_grad_q;
+  assign eq_grad_lock  = eq_grad_lock_q;
+  assign eq_grad_fall  = eq_grad_fall_q;
   assign eq_err_valid  = eq_err_valid_q;
   assign eq_err_defect = eq_grad_defect_q;
   assign eq_err_sumsq  = eq_sumsq_q;

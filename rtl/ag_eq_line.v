@@ -8,6 +8,7 @@ module ag_eq_line (
     eq_stage_valid,
     eq_valid_s4,
     eq_word_s4,
+    tr_phase_lock,
     vit_valid,
     vit_bits,
     vit_defect,
@@ -16,8 +17,10 @@ module ag_eq_line (
     eq_window_s1,
     eq_window_g0,
     eq_y_e0,
+    eq_lock_e0,
     eq_fifo_head,
     eq_lvl_word,
+    eq_lvl_lock,
     eq_lvl_bundle
 );
 
@@ -43,6 +46,7 @@ module ag_eq_line (
   input wire [STAGE_N-1:0] eq_stage_valid;  // words between the input and eq_word_s4
   input wire eq_valid_s4;
   input wire [AG_YWORD_W-1:0] eq_word_s4;
+  input wire tr_phase_lock;  // phase lock after the word on eq_word_s4
   input wire vit_valid;
   input wire [AG_NLANE-1:0] vit_bits;
   input wire vit_defect;
@@ -51,8 +55,10 @@ module ag_eq_line (
   output wire [FIR_W-1:0] eq_window_s1;
   output wire [WINDOW_W-1:0] eq_window_g0;
   output wire [AG_YWORD_W-1:0] eq_y_e0;
+  output wire eq_lock_e0;
   output wire [AG_BUNDLE_W-1:0] eq_fifo_head;
   output wire [AG_YWORD_W-1:0] eq_lvl_word;
+  output wire eq_lvl_lock;
   output wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;
 
   reg     [           COUNT_W-1:0] eq_run_words_q;
@@ -60,10 +66,13 @@ module ag_eq_line (
   wire                             eq_fifo_push;
   reg     [XLINE_N*AG_CWORD_W-1:0] eq_xline_q;  // newest word in the low bits
   reg     [YLINE_N*AG_YWORD_W-1:0] eq_yline_q;
+  reg     [           YLINE_N-1:0] eq_lock_line_q;
   reg     [                   2:0] eq_in_flight;
   reg     [                   2:0] eq_lvl_in_flight;
   reg     [        AG_YWORD_W-1:0] eq_y_read;
+  reg                              eq_lock_read;
   reg     [        AG_YWORD_W-1:0] eq_lvl_read;
+  reg                              eq_lvl_lock_read;
 
   integer                          stage;
   integer                          lvl_stage;
@@ -148,6 +157,17 @@ module ag_eq_line (
     end
   end
 
+  // The lock flag of ag_tr loads four edges after its word leaves
+  // cond_word_s3, in both variants, which is exactly when the word reaches
+  // eq_word_s4. Each word takes its own flag from there.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_lock_line_q <= {YLINE_N{1'b0}};
+    end else if (eq_valid_s4) begin
+      eq_lock_line_q <= {eq_lock_line_q[YLINE_N-2:0], tr_phase_lock};
+    end
+  end
+
   // Words still inside the filter have not reached the line yet, so each read
   // position moves by their number. The coefficient loop reads word m with
   // word m + PAIR_WORDS at the input, the level loop with word m + AG_D_LVL
@@ -168,23 +188,29 @@ module ag_eq_line (
 
   always @* begin
     eq_y_read = eq_yline_q[(YLINE_N-1)*AG_YWORD_W+:AG_YWORD_W];
+    eq_lock_read = eq_lock_line_q[YLINE_N-1];
     for (position = 1; position <= STAGE_N; position = position + 1) begin
       if (eq_in_flight == position[2:0]) begin
         eq_y_read = eq_yline_q[(YLINE_N-1-position)*AG_YWORD_W+:AG_YWORD_W];
+        eq_lock_read = eq_lock_line_q[YLINE_N-1-position];
       end
     end
   end
 
   always @* begin
     eq_lvl_read = eq_yline_q[(AG_D_LVL-1)*AG_YWORD_W+:AG_YWORD_W];
+    eq_lvl_lock_read = eq_lock_line_q[AG_D_LVL-1];
     for (lvl_position = 1; lvl_position < STAGE_N; lvl_position = lvl_position + 1) begin
       if (eq_lvl_in_flight == lvl_position[2:0]) begin
         eq_lvl_read = eq_yline_q[(AG_D_LVL-1-lvl_position)*AG_YWORD_W+:AG_YWORD_W];
+        eq_lvl_lock_read = eq_lock_line_q[AG_D_LVL-1-lvl_position];
       end
     end
   end
 
   assign eq_y_e0     = eq_y_read;
+  assign eq_lock_e0  = eq_lock_read;
   assign eq_lvl_word = eq_lvl_read;
+  assign eq_lvl_lock = eq_lvl_lock_read;
 
 endmodule

@@ -9,6 +9,8 @@ module ag_eq_lms (
     regs_adapt,
     regs_commit_mask,
     eq_grad,
+    eq_grad_lock,
+    eq_grad_fall,
     eq_coef_live
 );
 
@@ -38,6 +40,8 @@ module ag_eq_lms (
   input wire [AG_ADAPT_W-1:0] regs_adapt;
   input wire [AG_NGRP-1:0] regs_commit_mask;
   input wire [GRAD_BUS_W-1:0] eq_grad;  // g(n - AG_D_LMS) while word n-1 is at the input
+  input wire eq_grad_lock;
+  input wire eq_grad_fall;
   output wire [AG_COEF_BUS_W-1:0] eq_coef_live;
 
   // MARKED WORDS
@@ -46,6 +50,7 @@ module ag_eq_lms (
   wire                                eq_mark_adapt;
   wire                                eq_load;
   wire                                eq_apply;
+  wire                                eq_reload;
 
   // LIVE ADAPT FIELDS
   reg     [              AG_MU_W-1:0] eq_mu_q;
@@ -56,6 +61,12 @@ module ag_eq_lms (
   // SCALED UPDATES
   reg     [           GRAD_BUS_W-1:0] eq_grad_hold_q;
   wire    [           GRAD_BUS_W-1:0] eq_grad_next;
+  reg                                 eq_lock_hold_q;
+  reg                                 eq_fall_hold_q;
+  wire                                eq_lock_next;
+  wire                                eq_fall_next;
+  reg                                 eq_reload_live_q;
+  reg                                 eq_reload_commit_q;
   reg     [         UPDATE_BUS_W-1:0] eq_update_live_next;
   reg     [         UPDATE_BUS_W-1:0] eq_update_commit_next;
   reg     [         UPDATE_BUS_W-1:0] eq_update_live_q;
@@ -63,6 +74,7 @@ module ag_eq_lms (
 
   // ACCUMULATORS
   reg     [              COUNT_W-1:0] eq_load_words_q;  // words since the last load
+  reg     [        AG_COEF_BUS_W-1:0] eq_start_q;  // set of the last load
   reg     [AG_NTAP*AG_COEF_ACC_W-1:0] eq_acc_q;
   reg     [AG_NTAP*AG_COEF_ACC_W-1:0] eq_acc_next;
   reg     [        AG_COEF_BUS_W-1:0] eq_coef_next;
@@ -136,13 +148,27 @@ module ag_eq_lms (
     end
   end
 
-  assign eq_grad_next = eq_advance ? eq_grad : eq_grad_hold_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_lock_hold_q <= 1'b0;
+      eq_fall_hold_q <= 1'b0;
+    end else if (eq_advance) begin
+      eq_lock_hold_q <= eq_grad_lock;
+      eq_fall_hold_q <= eq_grad_fall;
+    end
+  end
 
+  assign eq_grad_next = eq_advance ? eq_grad : eq_grad_hold_q;
+  assign eq_lock_next = eq_advance ? eq_grad_lock : eq_lock_hold_q;
+  assign eq_fall_next = eq_advance ? eq_grad_fall : eq_fall_hold_q;
+
+  // A word without phase lock updates nothing, because its decisions need
+  // not belong to the channel bits of its samples.
   always @* begin
     for (scale_tap = 0; scale_tap < AG_NTAP; scale_tap = scale_tap + 1) begin
-      eq_update_live_next[scale_tap*UPDATE_W+:UPDATE_W] = eq_lms_en_next ?
+      eq_update_live_next[scale_tap*UPDATE_W+:UPDATE_W] = (eq_lms_en_next && eq_lock_next) ?
           lms_gain(eq_grad_next[scale_tap*AG_GRAD_W+:AG_GRAD_W], eq_mu_next) : {UPDATE_W{1'b0}};
-      eq_update_commit_next[scale_tap*UPDATE_W+:UPDATE_W] = regs_adapt[AG_AD_LMS_EN] ?
+      eq_update_commit_next[scale_tap*UPDATE_W+:UPDATE_W] = (regs_adapt[AG_AD_LMS_EN] && eq_lock_next) ?
           lms_gain(eq_grad_next[scale_tap*AG_GRAD_W+:AG_GRAD_W], regs_adapt[AG_AD_MU+:AG_MU_W]) :
           {UPDATE_W{1'b0}};
     end
@@ -153,6 +179,16 @@ module ag_eq_lms (
     eq_update_commit_q <= eq_update_commit_next;
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_reload_live_q   <= 1'b0;
+      eq_reload_commit_q <= 1'b0;
+    end else begin
+      eq_reload_live_q   <= eq_lms_en_next & eq_fall_next;
+      eq_reload_commit_q <= regs_adapt[AG_AD_LMS_EN] & eq_fall_next;
+    end
+  end
+
   // LOAD AND UPDATE WINDOW
   // Updates of words before the last load are dropped, so a word updates the
   // accumulators only once AG_D_LMS words have passed since the load.
@@ -161,15 +197,28 @@ module ag_eq_lms (
       eq_load_words_q <= {COUNT_W{1'b0}};
     end else if (!regs_enable) begin
       eq_load_words_q <= {COUNT_W{1'b0}};
-    end else if (eq_mark_coef) begin
+    end else if (eq_mark_coef || eq_reload) begin
       eq_load_words_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
     end else if (eq_advance && eq_load_words_q != READY_WORDS) begin
       eq_load_words_q <= eq_load_words_q + 1'b1;
     end
   end
 
-  assign eq_load  = !regs_enable || eq_mark_coef;
-  assign eq_apply = eq_advance && (eq_load_words_q == READY_WORDS);
+  assign eq_load   = !regs_enable || eq_mark_coef;
+  assign eq_apply  = eq_advance && (eq_load_words_q == READY_WORDS);
+
+  // The update of the word at which phase lock fell returns the accumulators
+  // to the set of the last load and counts as a load itself, so what was
+  // learnt while the loop slipped is dropped.
+  assign eq_reload = eq_apply && (eq_mark_adapt ? eq_reload_commit_q : eq_reload_live_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_start_q <= COEF_RESET;
+    end else if (eq_load) begin
+      eq_start_q <= regs_coef;
+    end
+  end
 
   // ACCUMULATORS AND LIVE COEFFICIENTS
   // Both candidates are subtracted and saturated before the marker of the
@@ -182,6 +231,8 @@ module ag_eq_lms (
 
       if (eq_load) begin
         acc = {regs_coef[tap*AG_COEF_W+:AG_COEF_W], {AG_COEF_ACC_SHIFT{1'b0}}};
+      end else if (eq_reload) begin
+        acc = {eq_start_q[tap*AG_COEF_W+:AG_COEF_W], {AG_COEF_ACC_SHIFT{1'b0}}};
       end else if (eq_apply) begin
         acc = eq_mark_adapt ? commit_acc : live_acc;
       end

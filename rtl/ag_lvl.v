@@ -6,6 +6,7 @@ module ag_lvl (
     cond_valid_s3,
     cond_marker_s3,
     eq_lvl_word,
+    eq_lvl_lock,
     eq_lvl_bundle,
     regs_level,
     regs_target,
@@ -25,6 +26,7 @@ module ag_lvl (
   input wire cond_valid_s3;
   input wire cond_marker_s3;
   input wire [AG_YWORD_W-1:0] eq_lvl_word;
+  input wire eq_lvl_lock;
   input wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;
   input wire [AG_LVL_BUS_W-1:0] regs_level;
   input wire [AG_TARGET_W-1:0] regs_target;
@@ -56,6 +58,7 @@ module ag_lvl (
       .cond_valid_s3   (cond_valid_s3),
       .cond_marker_s3  (cond_marker_s3),
       .eq_lvl_word     (eq_lvl_word),
+      .eq_lvl_lock     (eq_lvl_lock),
       .eq_lvl_bundle   (eq_lvl_bundle),
       .regs_level      (regs_level),
       .regs_adapt      (regs_adapt),

@@ -6,6 +6,7 @@ module ag_lvl_adapt (
     cond_valid_s3,
     cond_marker_s3,
     eq_lvl_word,
+    eq_lvl_lock,
     eq_lvl_bundle,
     regs_level,
     regs_adapt,
@@ -37,6 +38,7 @@ module ag_lvl_adapt (
   input wire cond_valid_s3;
   input wire cond_marker_s3;
   input wire [AG_YWORD_W-1:0] eq_lvl_word;  // word m while word m + AG_D_LVL is in stage 1
+  input wire eq_lvl_lock;  // phase lock after word m
   input wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;  // bundle m, read by lvl_pair_s1
   input wire [AG_LVL_BUS_W-1:0] regs_level;
   input wire [AG_ADAPT_W-1:0] regs_adapt;
@@ -53,6 +55,7 @@ module ag_lvl_adapt (
 
   // PAIRED BUNDLE
   reg     [            AG_NLANE-1:0] lvl_prev_bits_q;
+  reg                                lvl_prev_lock_q;
 
   // LIVE ADAPT FIELDS
   wire                               lvl_mark_adapt_s1;
@@ -69,6 +72,8 @@ module ag_lvl_adapt (
   reg     [       AG_LVL_GAIN_W-1:0] lvl_gain_s2;
   reg                                lvl_level_en_s2;
   reg                                lvl_defect_s2;
+  reg                                lvl_lock_s2;
+  reg                                lvl_fall_s2;
 
   // STAGE 2 TARGETS
   reg     [   AG_NLANE*TARGET_W-1:0] lvl_high_s2;
@@ -83,10 +88,14 @@ module ag_lvl_adapt (
   reg     [       AG_LVL_GAIN_W-1:0] lvl_gain_s3;
   reg                                lvl_level_en_s3;
   reg                                lvl_defect_s3;
+  reg                                lvl_lock_s3;
+  reg                                lvl_fall_s3;
 
   // STAGE 3 ACCUMULATORS
   wire                               lvl_load_s3;
   wire                               lvl_step_s3;
+  wire                               lvl_reload_s3;
+  reg     [        AG_LVL_BUS_W-1:0] lvl_start_q;  // set of the last load
   reg     [             COUNT_W-1:0] lvl_load_words_q;  // words since the last load
   reg     [AG_NLVL*AG_LVL_ACC_W-1:0] lvl_acc_q;
   reg     [AG_NLVL*AG_LVL_ACC_W-1:0] lvl_acc_next;
@@ -156,10 +165,13 @@ module ag_lvl_adapt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_prev_bits_q <= {AG_NLANE{1'b0}};
+      lvl_prev_lock_q <= 1'b0;
     end else if (!regs_enable) begin
       lvl_prev_bits_q <= {AG_NLANE{1'b0}};
+      lvl_prev_lock_q <= 1'b0;
     end else if (lvl_pair_s1) begin
       lvl_prev_bits_q <= eq_lvl_bundle[AG_NLANE-1:0];
+      lvl_prev_lock_q <= eq_lvl_lock;
     end
   end
 
@@ -205,6 +217,20 @@ module ag_lvl_adapt (
     lvl_gain_s2     <= lvl_gain_s1;
     lvl_level_en_s2 <= lvl_level_en_s1;
     lvl_defect_s2   <= eq_lvl_bundle[AG_NLANE];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_lock_s2 <= 1'b0;
+      lvl_fall_s2 <= 1'b0;
+      lvl_lock_s3 <= 1'b0;
+      lvl_fall_s3 <= 1'b0;
+    end else begin
+      lvl_lock_s2 <= eq_lvl_lock;
+      lvl_fall_s2 <= lvl_prev_lock_q & ~eq_lvl_lock;
+      lvl_lock_s3 <= lvl_lock_s2;
+      lvl_fall_s3 <= lvl_fall_s2;
+    end
   end
 
   // STAGE 2 SHIFTED TARGETS
@@ -258,15 +284,28 @@ module ag_lvl_adapt (
   // STAGE 3 LOAD AND UPDATE WINDOW
   assign lvl_load_s3 = !regs_enable ||
       (lvl_valid_q[3] && lvl_marker_q[3] && regs_commit_mask[AG_GRP_LEVEL]);
-  assign lvl_step_s3 = lvl_valid_q[3] && lvl_level_en_s3 && !lvl_defect_s3 &&
+  assign lvl_step_s3 = lvl_valid_q[3] && lvl_level_en_s3 && lvl_lock_s3 && !lvl_defect_s3 &&
       (lvl_load_words_q == READY_WORDS);
+
+  // Levels learnt while the loop slipped are dropped where phase lock fell,
+  // as for the coefficients, and the word counts as a load.
+  assign lvl_reload_s3 = lvl_valid_q[3] && lvl_level_en_s3 && lvl_fall_s3 &&
+      (lvl_load_words_q == READY_WORDS);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lvl_start_q <= AG_LEVEL_RESET;
+    end else if (lvl_load_s3) begin
+      lvl_start_q <= regs_level;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lvl_load_words_q <= {COUNT_W{1'b0}};
     end else if (!regs_enable) begin
       lvl_load_words_q <= {COUNT_W{1'b0}};
-    end else if (lvl_load_s3) begin
+    end else if (lvl_load_s3 || lvl_reload_s3) begin
       lvl_load_words_q <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
     end else if (lvl_valid_q[3] && lvl_load_words_q != READY_WORDS) begin
       lvl_load_words_q <= lvl_load_words_q + 1'b1;
@@ -324,6 +363,8 @@ module ag_lvl_adapt (
 
       if (lvl_load_s3) begin
         acc = {regs_level[level*AG_LW+:AG_LW], {AG_LVL_ACC_SHIFT{1'b0}}};
+      end else if (lvl_reload_s3) begin
+        acc = {lvl_start_q[level*AG_LW+:AG_LW], {AG_LVL_ACC_SHIFT{1'b0}}};
       end else if (lvl_step_s3) begin
         if ($signed(sum) > ACC_MAX) begin
           acc = ACC_MAX[AG_LVL_ACC_W-1:0];

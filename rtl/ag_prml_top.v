@@ -140,6 +140,7 @@ module ag_prml_top (
   wire                      eq_err_defect;
   wire [    AG_ERRSQ_W-1:0] eq_err_sumsq;
   wire [    AG_YWORD_W-1:0] eq_lvl_word;
+  wire                      eq_lvl_lock;
   wire [   AG_BUNDLE_W-1:0] eq_lvl_bundle;
   wire                      lvl_pair_s1;
 
@@ -345,6 +346,7 @@ module ag_prml_top (
       .cond_word_s3    (cond_word_s3),
       .cond_defect_s3  (cond_defect_s3),
       .cond_marker_s3  (cond_marker_s3),
+      .tr_phase_lock   (tr_phase_lock),
       .regs_coef       (regs_coef),
       .regs_adapt      (regs_adapt),
       .regs_commit_mask(regs_commit_mask),
@@ -362,6 +364,7 @@ module ag_prml_top (
       .eq_err_defect   (eq_err_defect),
       .eq_err_sumsq    (eq_err_sumsq),
       .eq_lvl_word     (eq_lvl_word),
+      .eq_lvl_lock     (eq_lvl_lock),
       .eq_lvl_bundle   (eq_lvl_bundle)
   );
 
@@ -372,6 +375,7 @@ module ag_prml_top (
       .cond_valid_s3   (cond_valid_s3),
       .cond_marker_s3  (cond_marker_s3),
       .eq_lvl_word     (eq_lvl_word),
+      .eq_lvl_lock     (eq_lvl_lock),
       .eq_lvl_bundle   (eq_lvl_bundle),
       .regs_level      (regs_level),
       .regs_target     (regs_target),

@@ -8,7 +8,9 @@ High-density Optical Disc" (Choi), section 2: the coefficients per its
 Eq. 1, the levels per its Eq. 2. Both are decision directed and take their
 decisions from the guarded output of ``ag_vit``. The coefficient error is
 measured against the ideal PR target level, never the adapted one, so the
-equalizer and the levels cannot drift together in scale.
+equalizer and the levels cannot drift together in scale. Both loops learn
+only from words sampled in phase lock, and both return to their last
+loaded sets where phase lock falls (section "Phase lock").
 
 Everything below is bit exact. A model that follows these notes produces
 the same live coefficients and live levels as the RTL for every word.
@@ -32,6 +34,10 @@ Notation
   is its level index in the table of the levels notes.
 - ``def(n)`` is the defect flag of word *n* (``cond_defect_s3``,
   ``eq_defect_s4`` and ``vit_defect`` carry the same flag).
+- ``lock(n)`` is PHASE_LOCK after the lock detector of the timing notes has
+  taken word *n* (``tr_phase_lock`` in the cycle that presents word *n* on
+  ``eq_word_s4``), with ``lock(n) = 0`` for *n* < 0. ``fall(n)`` is 1 when
+  ``lock(n-1) = 1`` and ``lock(n) = 0``.
 - ``>>`` is an arithmetic shift right (floor). ``sat_w`` clamps to the
   signed *w*-bit range. All other arithmetic is exact.
 
@@ -107,7 +113,7 @@ The gradient of tap *i* for word *m* is the block sum over the four lanes:
 The 44 products are signed 13 bits, and ``g_i`` fits in signed 15 bits.
 The input samples are those the filter used for the same outputs, so the
 window spans words *m-3* to *m*. ``g_i(m)`` is zero for a word with
-``def(m)`` set.
+``def(m)`` set or ``lock(m)`` clear.
 
 Accumulators
 ~~~~~~~~~~~~
@@ -125,17 +131,20 @@ so the coefficient moves by about ``2^-(18+MU)`` times ``e·x`` per sample.
 The sign follows Eq. 1 with the error taken as output minus target.
 
 The update of word *m* reaches the accumulator of word *m + D_LMS*. For
-every word *n* after the last load, the accumulator used for word *n* is
+every word *n* after the last load, with *s = n - D_LMS*, the accumulator
+used for word *n* is
 
 .. code-block:: text
 
-   W_i(n) = sat26(W_i(n-1) - u_i(n - D_LMS))   if LMS_EN(n) = 1 and n - D_LMS >= M
-   W_i(n) = W_i(n-1)                           otherwise
+   W_i(n) = S_i                       if LMS_EN(n) = 1, s >= M and fall(s) = 1
+   W_i(n) = sat26(W_i(n-1) - u_i(s))  if LMS_EN(n) = 1, s >= M and fall(s) = 0
+   W_i(n) = W_i(n-1)                  otherwise
 
 where *M* is the word at which the accumulators were last loaded (run
-start or commit, below), and ``LMS_EN(n)`` and ``MU`` are the live ADAPT
-fields for word *n*. ``u_i`` of a word before *M* is discarded, never
-applied late. The live coefficient of word *n* is
+start, commit or fall, below), ``S_i`` is ``W_i(M)`` of a run start or
+commit, and ``LMS_EN(n)`` and ``MU`` are the live ADAPT fields for word
+*n*. ``u_i`` of a word before *M* is discarded, never applied late. The
+live coefficient of word *n* is
 
 .. code-block:: text
 
@@ -155,6 +164,9 @@ Loading
   committed coefficients in the same way. Word *M* is filtered with
   exactly the committed set, as in the equalizer notes. Updates from words
   before *M* are discarded, including those already computed.
+- A word *n* whose update comes from a word *s* with ``fall(s) = 1``
+  loads ``S_i`` again and becomes the new *M*. ``S_i`` itself changes only
+  at a run start or commit.
 - The live ADAPT fields of ``ag_eq`` (MU, LMS_EN) load from
   ``regs_adapt`` on every cycle while disabled, and at a marked word with
   bit ``AG_GRP_ADAPT`` set. The marked word itself uses the new values.
@@ -181,9 +193,14 @@ are
 
 .. code-block:: text
 
+   Q_l(n) = R_l   if LEVEL_EN(n) = 1, n - D_LVL >= M and fall(n - D_LVL) = 1
    Q_l(n) = sat16(Q_l(n-1) + sum of w(k) over the lanes k of word n - D_LVL with lev(k) = l)
-            if LEVEL_EN(n) = 1, def(n - D_LVL) = 0 and n - D_LVL >= M
+            if LEVEL_EN(n) = 1, n - D_LVL >= M, fall(n - D_LVL) = 0,
+            lock(n - D_LVL) = 1 and def(n - D_LVL) = 0
    Q_l(n) = Q_l(n-1)   otherwise
+
+where ``R_l`` is ``Q_l(M)`` of the last run start or commit. A word that
+takes ``R_l`` on a fall becomes the new *M*, as for the coefficients.
 
 Several lanes of one word that select the same level are summed into one
 update, each measured against the same ``Q_l(n-1)``. The live level of
@@ -206,6 +223,32 @@ Loading works as for the coefficients, on words at ``eq_word_s4``:
   the levels notes. Updates from words before *M* are discarded.
 - The live LEVEL shift and LEVEL_EN of ``ag_lvl`` load while disabled, and
   at a marked word with bit ``AG_GRP_ADAPT`` set.
+
+Phase lock
+----------
+
+Both loops are decision directed, so they learn the channel only while
+each decision belongs to the samples it is paired with. Before phase lock
+the sampling slips against the channel and the decisions follow the moving
+phase. An equalizer adapted on them moves with the phase, and it can settle
+one or two taps off centre. The beats then carry instants 4n-D to 4n-D+3
+with D = 2 or 4 (or 1 or 5) for the rest of the run. The centred set and
+the shifted ones are all stable points of the closed loop, so the loop
+keeps whichever it reaches, and no later update brings it back.
+
+We therefore hold both loops on every word without phase lock. The timing
+loop works on the samples ahead of the equalizer, so the hold does not
+delay lock. Note that a slip can also start while phase lock is set, after
+a change of the channel, and the lock detector clears phase lock only
+within the slip bound of the timing notes. To avoid keeping what was
+learnt meanwhile, the update of the word at which phase lock falls returns
+each loop to the set of its last run start or commit. The loops then start
+again from that set at the next phase lock.
+
+The level loop needs the same rules as the coefficients. Levels learnt
+while the loop slipped can make the detector decide the bits one instant
+off, and the coefficient loop then follows those decisions. The quality
+measure is not held.
 
 Numbers
 -------
@@ -267,10 +310,12 @@ and a valid word in every cycle:
        squared
    * - *t* + 27
      - ``u_i(m)`` scaled twice, with the live ADAPT fields and with the
-       committed ones
+       committed ones, and set to zero when ``lock(m)`` is clear. ``fall(m)``
+       is registered twice in the same way, gated by the two LMS_EN values
    * - *t* + 28
-     - word *m* + 28 at the input: ``W_i`` updated with the scaled update
-       that its own ADAPT fields select, and ``c_i`` rounded
+     - word *m* + 28 at the input: ``W_i`` updated with the scaled update,
+       or loaded with ``S_i`` on a fall, as its own ADAPT fields select,
+       and ``c_i`` rounded
 
 The live set of a word is thus formed in the cycle that presents the word
 and is registered next to its samples, so the filter multiplies one stage
@@ -283,6 +328,14 @@ input words, and the equalized words in a line of 25 that advances on
 ``eq_valid_s4``. The filter reads its window from the newest entries of
 the first line. Words still inside the filter have not reached the second
 line, so the read position moves by their number.
+
+The equalized line also keeps ``lock(m)`` beside each word. ``ag_tr``
+loads its lock flag for word *m* at the edge at which word *m* reaches
+``eq_word_s4``, in both variants, so the line takes ``tr_phase_lock`` in
+the cycle that presents the word there. Both loops read the flag with the
+samples of the word, and each keeps the flag of the word before it to form
+``fall(m)``. ``S_i`` and ``R_l`` are kept in registers loaded with the
+accumulators at a run start or commit.
 
 The errors of word *m* also feed the quality measure of the registers.
 ``eq_err_valid`` is high for one cycle after the edge that ends the cycle
@@ -301,8 +354,9 @@ In the level loop, with word *m* on ``eq_word_s4`` in cycle *t*:
    * - *t* + 18
      - bundle of word *m* on ``vit_bits``, written into the FIFO
    * - *t* + 19
-     - word *m* + 22 in stage 1 of the equalizer reads bundle *m* and
-       ``y`` of word *m*, level indices, live LEVEL fields of word *m* + 22
+     - word *m* + 22 in stage 1 of the equalizer reads bundle *m*, ``y``
+       and ``lock`` of word *m*, level indices, live LEVEL fields of word
+       *m* + 22
    * - *t* + 20
      - ``y(k)·256`` plus the rounding half, split at the shift *s*
    * - *t* + 21

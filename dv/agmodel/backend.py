@@ -62,7 +62,9 @@ class BackEnd:
         self.ideal = lv.ideal_levels(target)
         self.load_committed(committed)
         self.acc = eq.load_accumulators(self.committed["coef"])
+        self.coef_start = self.committed["coef"].copy()
         self.level_acc = lv.load_accumulators(self.committed["level"])
+        self.level_start = list(self.level_acc)
         self.fields = _adapt_fields(self.committed["adapt"])
         self.coef_loaded = 0
         self.level_loaded = 0
@@ -76,6 +78,7 @@ class BackEnd:
         self.x.extend(np.zeros((3, C.NLANE), dtype=np.int16))  # words -3 to -1
         self.y = _Rows(C.NLANE, np.int16)
         self.defect = _Rows(None, np.uint8)
+        self.lock = _Rows(None, np.uint8)
         self.coef = _Rows(C.NTAP, np.int16)
         self.levels = _Rows(C.NLEVEL, np.int16)
         self.decisions = _Rows(None, np.uint8)
@@ -92,9 +95,11 @@ class BackEnd:
         }
 
     # DATA PATH
-    def run(self, x, defect, marker=None, mask=None):
+    def run(self, x, defect, marker=None, mask=None, lock=None):
         x = np.asarray(x, dtype=np.int64).reshape(-1, C.NLANE)
         nwords = x.shape[0]
+        if lock is None:
+            lock = np.ones(nwords, dtype=np.uint8)
         first = self.words
         if marker is not None:
             masks = np.broadcast_to(np.asarray(0 if mask is None else mask), (nwords,))
@@ -102,6 +107,7 @@ class BackEnd:
                 self.marks[first + int(offset)] = int(masks[offset]) & 0xF
         self.x.extend(x)
         self.defect.extend(np.asarray(defect, dtype=np.uint8).reshape(-1))
+        self.lock.extend(np.asarray(lock, dtype=np.uint8).reshape(-1))
         self.y.reserve(nwords)
         self.coef.reserve(nwords)
         self.levels.reserve(nwords)
@@ -167,29 +173,45 @@ class BackEnd:
         fields = self.fields
 
         # Coefficients
+        source = n - C.LMS_DELAY
         if (mask >> C.GRP_COEF) & 1:
-            self.acc = self.committed["coef"] << C.LMS_ACC_SHIFT
+            self.coef_start = self.committed["coef"].copy()
+            self.acc = self.coef_start << C.LMS_ACC_SHIFT
             self.coef_loaded = n
-        elif fields["lms_en"] and n - C.LMS_DELAY >= self.coef_loaded:
-            if n - C.LMS_DELAY >= self.decided:
-                raise RuntimeError("LMS update of word %d is not decided yet" % (n - C.LMS_DELAY))
-            step = eq.lms_step(self.gradient.data[n - C.LMS_DELAY], fields["mu"])
-            self.acc = np.minimum(np.maximum(self.acc - step, _ACC_MIN), _ACC_MAX)
+        elif fields["lms_en"] and source >= self.coef_loaded:
+            if source >= self.decided:
+                raise RuntimeError("LMS update of word %d is not decided yet" % source)
+            if self._lock_fell(source):
+                # Drop what was learnt from the decisions of a slipping loop
+                self.acc = self.coef_start << C.LMS_ACC_SHIFT
+                self.coef_loaded = n
+            else:
+                step = eq.lms_step(self.gradient.data[source], fields["mu"])
+                self.acc = np.minimum(np.maximum(self.acc - step, _ACC_MIN), _ACC_MAX)
 
         # Levels
         source = n - C.LVL_DELAY
         if (mask >> C.GRP_LEVEL) & 1:
-            self.level_acc = [int(v) << C.LVL_ACC_SHIFT for v in self.committed["level"]]
+            self.level_start = [int(v) << C.LVL_ACC_SHIFT for v in self.committed["level"]]
+            self.level_acc = list(self.level_start)
             self.level_loaded = n
-        elif fields["lvl_en"] and source >= self.level_loaded and not self.defect.data[source]:
+        elif fields["lvl_en"] and source >= self.level_loaded:
             if source >= self.decided:
                 raise RuntimeError("level update of word %d is not decided yet" % source)
-            self.level_acc = lv.level_update(
-                self.level_acc,
-                self.y.data[source].tolist(),
-                self.level_index.data[source].tolist(),
-                fields["shift"],
-            )
+            if self._lock_fell(source):
+                self.level_acc = list(self.level_start)
+                self.level_loaded = n
+            elif self.lock.data[source] and not self.defect.data[source]:
+                self.level_acc = lv.level_update(
+                    self.level_acc,
+                    self.y.data[source].tolist(),
+                    self.level_index.data[source].tolist(),
+                    fields["shift"],
+                )
+
+    def _lock_fell(self, m):
+        """Phase lock was set after word m - 1 and clear after word m."""
+        return m > 0 and bool(self.lock.data[m - 1]) and not self.lock.data[m]
 
     def _learn(self, bundles):
         """Errors, gradients and level indices of the words just decided."""
@@ -209,7 +231,8 @@ class BackEnd:
         flat = self.x.view(first, first + count + 3).reshape(-1)[2:]
         window = eq.windows(flat, count)
         defect = self.defect.view(first, first + count)
-        self.gradient.extend(eq.gradient(q, window, defect))
+        unlocked = self.lock.view(first, first + count) == 0
+        self.gradient.extend(eq.gradient(q, window, (defect != 0) | unlocked))
         self.decided = first + count
 
     # RECORDS

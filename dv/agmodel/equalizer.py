@@ -89,11 +89,11 @@ def windows(flat, words):
     return flat[base + C.NLANE * word + lane - tap]
 
 
-def gradient(q, window, defect=None):
-    """g_i(m) of each word, the sum over lanes of q(4m+j)·x(4m+j-i), zero on defect words."""
+def gradient(q, window, held=None):
+    """g_i(m) of each word, the sum over lanes of q(4m+j)·x(4m+j-i), zero on held words."""
     g = np.einsum("mj,mji->mi", np.asarray(q, dtype=np.int64), window)
-    if defect is not None:
-        g[np.asarray(defect, dtype=bool)] = 0
+    if held is not None:
+        g[np.asarray(held, dtype=bool)] = 0
     return g
 
 

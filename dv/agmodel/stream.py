@@ -443,7 +443,7 @@ class StreamModel:
 
         cond = self.cond.run(samples, marker, mask)
         timing = self.timing.run(cond["y"], cond["defect"], marker, mask)
-        bundles = self.back_end.run(cond["y"], cond["defect"], marker, mask)
+        bundles = self.back_end.run(cond["y"], cond["defect"], marker, mask, timing["phase_lock"])
 
         self._append_history(cond["defect"], timing)
         for key in self.bundles:
@@ -486,7 +486,8 @@ class StreamModel:
         defect = np.array([item["defect"] for item in fresh], dtype=np.uint8)
         marker = np.array([item["marker"] for item in fresh], dtype=np.uint8)
         mask = np.array([item["mask"] for item in fresh], dtype=np.int64)
-        bundles = self.back_end.run(y, defect, marker, mask)
+        lock = np.array([item["phase_lock"] for item in fresh], dtype=np.uint8)
+        bundles = self.back_end.run(y, defect, marker, mask, lock)
         for key in self.bundles:
             source = bundles["bits"] if key == "nrz" else bundles[key]
             self.bundles[key] = np.concatenate([self.bundles[key], source])

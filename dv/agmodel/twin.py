@@ -395,7 +395,9 @@ class Twin:
         adapting = _field(self.adapt, C.AD_LMS_EN, 1) or _field(self.adapt, C.AD_LVL_EN, 1)
         if adapting:
             loop = AdaptiveLoop(self.coefficients, self.levels(), self.adapt, self.target)
-            nrz = loop.run(np.asarray(self.conditioned, dtype=float), np.asarray(self.defects))
+            nrz = loop.run(
+                np.asarray(self.conditioned, dtype=float), np.asarray(self.defects), np.asarray(self.locks)
+            )
             self.trace = loop.trace
         else:
             nrz = Detector().run(self.equalized(), self.levels())
@@ -480,8 +482,10 @@ class AdaptiveLoop:
     """
 
     def __init__(self, coefficients, levels, adapt, target=C.TARGET_RESET):
-        self.coefficients = np.asarray(coefficients, dtype=float).copy()
-        self.levels = np.asarray(levels, dtype=float).copy()
+        self.start = np.asarray(coefficients, dtype=float).copy()
+        self.coefficients = self.start.copy()
+        self.level_start = np.asarray(levels, dtype=float).copy()
+        self.levels = self.level_start.copy()
         self.ideal = np.array(C.ideal_levels(target), dtype=float)
         self.mu = 2.0 ** -(18 + _field(adapt, C.AD_MU))
         self.level_gain = 2.0 ** -_field(adapt, C.AD_LVL)
@@ -491,10 +495,14 @@ class AdaptiveLoop:
         self.pattern_level = np.full(32, -1, dtype=np.int64)
         self.pattern_level[list(C.LEVEL_PATTERN)] = np.arange(C.NLEVEL)
 
-    def run(self, x, defect):
-        """Guarded NRZ decisions of words 0 to n - 13 of the conditioned words x (n, 4)."""
+    def run(self, x, defect, lock=None):
+        """Guarded NRZ decisions of words 0 to n - 13 of the conditioned words x (n, 4).
+
+        lock gives phase lock after each word (held high if not given).
+        """
         x = np.asarray(x, dtype=float).reshape(-1, C.NLANE)
         words = x.shape[0]
+        lock = np.ones(words, dtype=np.int64) if lock is None else np.asarray(lock)
         flat = np.concatenate([np.zeros(C.NTAP - 1), x.reshape(-1)])
         window = (C.NTAP - 1) + np.arange(C.NLANE)[:, None] - np.arange(C.NTAP)[None, :]
         det = self.detector
@@ -519,10 +527,14 @@ class AdaptiveLoop:
         for n in range(words):
             # updates due at this word
             source = n - C.LMS_DELAY
-            if self.lms_en and source >= 0:
+            if self.lms_en and source > 0 and lock[source - 1] and not lock[source]:
+                self.coefficients = self.start.copy()
+            elif self.lms_en and source >= 0:
                 self.coefficients -= self.mu * gradient[source]
             source = n - C.LVL_DELAY
-            if self.lvl_en and source >= 0 and not defect[source]:
+            if self.lvl_en and source > 0 and lock[source - 1] and not lock[source]:
+                self.levels = self.level_start.copy()
+            elif self.lvl_en and source >= 0 and lock[source] and not defect[source]:
                 old = self.levels.copy()
                 for j in range(C.NLANE):
                     level = level_index[source, j]
@@ -568,7 +580,7 @@ class AdaptiveLoop:
                 error = y_all[m] - self.ideal[index]
                 level_index[m] = index
                 power[m] = float(error @ error)
-                if not defect[m]:
+                if lock[m] and not defect[m]:
                     gradient[m] = error @ flat[4 * m + window]
                 bundles += 1
 

@@ -18,6 +18,7 @@ module ag_eq_chk #(
     input logic                     cond_valid_s3,
     input logic                     cond_defect_s3,
     input logic                     cond_marker_s3,
+    input logic                     tr_phase_lock,
     input logic [  NTAP*COEF_W-1:0] regs_coef,
     input logic [              3:0] regs_commit_mask,
     input logic [  NTAP*COEF_W-1:0] eq_coef_live,
@@ -35,6 +36,9 @@ module ag_eq_chk #(
     input logic [ FIFO_COUNT_W-1:0] eq_fifo_lead_count,
     input logic                     eq_load,
     input logic                     eq_apply,
+    input logic                     eq_reload,
+    input logic                     eq_update_lock,
+    input logic [  NTAP*COEF_W-1:0] eq_start,
     input logic                     eq_mark_adapt,
     input logic [NTAP*UPDATE_W-1:0] eq_update_live,
     input logic [NTAP*UPDATE_W-1:0] eq_update_commit,
@@ -60,6 +64,9 @@ module ag_eq_chk #(
 
   live_coefficients_frozen_by_defect :
   cover property (@(posedge clk) disable iff (!active) eq_err_valid && eq_err_defect);
+
+  live_coefficients_reloaded_at_lock_fall :
+  cover property (@(posedge clk) disable iff (!active) eq_reload && eq_acc_next != eq_acc_q);
 
   logic [LAT-1:0] enable_q;
 
@@ -103,6 +110,43 @@ module ag_eq_chk #(
   ap_acc_hold :
   assert property (@(posedge clk) disable iff (!active) !eq_load && !eq_apply |-> eq_acc_next == eq_acc_q);
 
+  // PHASE LOCK HOLD
+  // A word takes its phase lock flag as it reaches eq_word_s4. Until one word
+  // of the run has arrived there with the flag set, every update comes from
+  // a word without phase lock.
+  logic lock_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_seen <= 1'b0;
+    end else if (!regs_enable) begin
+      lock_seen <= 1'b0;
+    end else if (eq_valid_s4 && tr_phase_lock) begin
+      lock_seen <= 1'b1;
+    end
+  end
+
+  ap_acc_hold_before_lock :
+  assert property (@(posedge clk) disable iff (!active)
+      regs_enable && !lock_seen && !eq_load |-> eq_acc_next == eq_acc_q);
+
+  ap_acc_hold_unlocked_word :
+  assert property (@(posedge clk) disable iff (!active)
+      !eq_load && !eq_reload && !eq_update_lock |-> eq_acc_next == eq_acc_q);
+
+  function automatic bit acc_is_start(logic [NTAP*ACC_W-1:0] acc, logic [NTAP*COEF_W-1:0] start);
+    for (int tap = 0; tap < NTAP; tap++) begin
+      if (acc[tap*ACC_W+:ACC_W] != {start[tap*COEF_W+:COEF_W], {(ACC_W - COEF_W) {1'b0}}})
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  ap_reload_to_start_set :
+  assert property (@(posedge clk) disable iff (!active) eq_reload && !eq_load |-> acc_is_start(
+      eq_acc_next, eq_start
+  ));
+
   // SATURATING ACCUMULATORS
   function automatic bit update_exact(logic [NTAP*ACC_W-1:0] acc, logic [NTAP*ACC_W-1:0] next,
                                       logic [NTAP*UPDATE_W-1:0] update);
@@ -120,7 +164,7 @@ module ag_eq_chk #(
   endfunction
 
   ap_acc_saturates :
-  assert property (@(posedge clk) disable iff (!active) eq_apply && !eq_load |-> update_exact(
+  assert property (@(posedge clk) disable iff (!active) eq_apply && !eq_load && !eq_reload |-> update_exact(
       eq_acc_q, eq_acc_next, eq_mark_adapt ? eq_update_commit : eq_update_live
   ));
 

@@ -19,6 +19,9 @@ module ag_lvl_chk #(
     input logic                      lvl_valid_s3,
     input logic                      lvl_load_s3,
     input logic                      lvl_step_s3,
+    input logic                      lvl_reload_s3,
+    input logic                      lvl_lock_s3,
+    input logic [       NLVL*LW-1:0] lvl_start,
     input logic                      lvl_defect_s3,
     input logic [    NLANE*NLVL-1:0] lvl_hot_s3,
     input logic [NLANE*TARGET_W-1:0] lvl_high_s3,
@@ -62,6 +65,10 @@ module ag_lvl_chk #(
   commit_on_saturated_word :
   cover property (@(posedge clk) disable iff (!active) lvl_load_s3 && level_at_limit);
 
+  live_levels_reloaded_at_lock_fall :
+  cover property (@(posedge clk) disable iff (!active)
+      lvl_reload_s3 && !lvl_load_s3 && lvl_acc_next != lvl_acc_q);
+
   // POSITION OF THE WORDS
   // Stage 3 holds the word that ag_eq puts on eq_word_s4 one cycle later, and
   // ag_eq_chk checks that latency of the equalizer against the same input.
@@ -87,8 +94,26 @@ module ag_lvl_chk #(
   ));
 
   ap_acc_hold :
-  assert property (@(posedge clk) disable iff (!active) !lvl_load_s3 && !lvl_step_s3 |->
-      lvl_acc_next == lvl_acc_q);
+  assert property (@(posedge clk) disable iff (!active)
+      !lvl_load_s3 && !lvl_step_s3 && !lvl_reload_s3 |-> lvl_acc_next == lvl_acc_q);
+
+  // PHASE LOCK HOLD
+  ap_unlocked_no_update :
+  assert property (@(posedge clk) disable iff (!active)
+      lvl_valid_s3 && !lvl_lock_s3 && !lvl_load_s3 && !lvl_reload_s3 |-> lvl_acc_next == lvl_acc_q);
+
+  function automatic bit acc_is_start(logic [NLVL*ACC_W-1:0] acc, logic [NLVL*LW-1:0] start);
+    for (int level = 0; level < NLVL; level++) begin
+      if (acc[level*ACC_W+:ACC_W] != {start[level*LW+:LW], {(ACC_W - LW) {1'b0}}}) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  ap_reload_to_start_set :
+  assert property (@(posedge clk) disable iff (!active)
+      lvl_reload_s3 && !lvl_load_s3 |-> acc_is_start(
+      lvl_acc_next, lvl_start
+  ));
 
   // LEVEL INDICES
   function automatic bit indices_legal(logic [NLANE*NLVL-1:0] hot);
@@ -111,7 +136,7 @@ module ag_lvl_chk #(
   // DEFECT WORDS
   ap_defect_no_update :
   assert property (@(posedge clk) disable iff (!active)
-      lvl_valid_s3 && lvl_defect_s3 && !lvl_load_s3 |-> lvl_acc_next == lvl_acc_q);
+      lvl_valid_s3 && lvl_defect_s3 && !lvl_load_s3 && !lvl_reload_s3 |-> lvl_acc_next == lvl_acc_q);
 
   // EXACT SATURATING UPDATE
   // The update is recomputed here directly from the notes, as a sum over the

@@ -39,15 +39,17 @@ def signed(value, width):
 
 
 # REFERENCE, one sample at a time
-def reference(x, defect, start_bank, marks=None, target=C.TARGET_RESET):
+def reference(x, defect, start_bank, marks=None, target=C.TARGET_RESET, lock=None):
     """Closed loop written straight from the adaptation notes.
 
-    marks maps a word to (mask, bank). The detector is the bit-exact one,
+    marks maps a word to (mask, bank). lock gives phase lock after each
+    word, set throughout if not given. The detector is the bit-exact one,
     fed one word per call.
     """
     marks = marks or {}
     x = [[int(v) for v in row] for row in np.asarray(x).reshape(-1, 4)]
     words = len(x)
+    lock = [1] * words if lock is None else [int(v) for v in lock]
     ideal = C.ideal_levels(target)
     pattern_level = {p: i for i, p in enumerate(C.LEVEL_PATTERN)}
 
@@ -58,8 +60,10 @@ def reference(x, defect, start_bank, marks=None, target=C.TARGET_RESET):
         return adapt & 15, (adapt >> 4) & 15, (adapt >> 8) & 1, (adapt >> 9) & 1
 
     committed = start_bank
-    acc = [signed(c, 10) * 65536 for c in committed["coef"]]
-    level_acc = [signed(v, 8) * 256 for v in committed["level"]]
+    start = [signed(c, 10) * 65536 for c in committed["coef"]]
+    acc = list(start)
+    level_start = [signed(v, 8) * 256 for v in committed["level"]]
+    level_acc = list(level_start)
     mu, shift, lms_en, lvl_en = fields(committed["adapt"])
     coef_loaded = level_loaded = 0
     detector = Detector()
@@ -74,10 +78,15 @@ def reference(x, defect, start_bank, marks=None, target=C.TARGET_RESET):
         if mask & 8:
             mu, shift, lms_en, lvl_en = fields(committed["adapt"])
 
+        s = n - 28
         if mask & 1:
-            acc = [signed(c, 10) * 65536 for c in committed["coef"]]
+            start = [signed(c, 10) * 65536 for c in committed["coef"]]
+            acc = list(start)
             coef_loaded = n
-        elif lms_en and n - 28 >= coef_loaded:
+        elif lms_en and s >= coef_loaded and s >= 1 and lock[s - 1] and not lock[s]:
+            acc = list(start)
+            coef_loaded = n
+        elif lms_en and s >= coef_loaded and lock[s]:
             for i in range(11):
                 g = gradient[n - 28][i]
                 if mu <= 7:
@@ -88,9 +97,13 @@ def reference(x, defect, start_bank, marks=None, target=C.TARGET_RESET):
 
         m = n - 22
         if mask & 2:
-            level_acc = [signed(v, 8) * 256 for v in committed["level"]]
+            level_start = [signed(v, 8) * 256 for v in committed["level"]]
+            level_acc = list(level_start)
             level_loaded = n
-        elif lvl_en and m >= level_loaded and not defect[m]:
+        elif lvl_en and m >= level_loaded and m >= 1 and lock[m - 1] and not lock[m]:
+            level_acc = list(level_start)
+            level_loaded = n
+        elif lvl_en and m >= level_loaded and lock[m] and not defect[m]:
             before = list(level_acc)
             total = [0] * 16
             for j in range(4):
@@ -125,7 +138,8 @@ def reference(x, defect, start_bank, marks=None, target=C.TARGET_RESET):
                 power += e * e
                 q.append(min(max((e + 2) // 4, -16), 15))
             gradient[word] = [
-                0 if defect[word] else sum(q[j] * sample(4 * word + j - i) for j in range(4))
+                0 if defect[word] or not lock[word]
+                else sum(q[j] * sample(4 * word + j - i) for j in range(4))
                 for i in range(11)
             ]
             out["power"].append(power)
@@ -136,7 +150,7 @@ def reference(x, defect, start_bank, marks=None, target=C.TARGET_RESET):
     return result
 
 
-def run_back_end(x, defect, start_bank, marks=None, block=37, probes=()):
+def run_back_end(x, defect, start_bank, marks=None, block=37, probes=(), lock=None):
     """The vectorized back end over the same words, pushed in blocks.
 
     Each probe word p records the accumulators after words 0 to p - 1 in
@@ -155,16 +169,17 @@ def run_back_end(x, defect, start_bank, marks=None, block=37, probes=()):
             unit.load_committed(marks[first][1])
             marker[0] = 1
             mask[0] = marks[first][0]
-        out = unit.run(x[first:stop], defect[first:stop], marker, mask)
+        out = unit.run(x[first:stop], defect[first:stop], marker, mask,
+                       None if lock is None else lock[first:stop])
         bits.append(out["bits"])
         if stop in probes:
             unit.probed[stop] = (unit.acc.copy(), list(unit.level_acc))
     return unit, np.concatenate(bits)
 
 
-def check_against_reference(x, defect, start_bank, marks=None, block=37, probes=()):
-    expected = reference(x, defect, start_bank, marks)
-    unit, bits = run_back_end(x, defect, start_bank, marks, block, probes)
+def check_against_reference(x, defect, start_bank, marks=None, block=37, probes=(), lock=None):
+    expected = reference(x, defect, start_bank, marks, lock=lock)
+    unit, bits = run_back_end(x, defect, start_bank, marks, block, probes, lock)
     assert np.array_equal(unit.live_coefficients(), expected["coef"])
     assert np.array_equal(unit.live_levels(), expected["level"])
     assert np.array_equal(unit.y.view(), expected["y"])
@@ -275,6 +290,66 @@ def test_defect_words_update_nothing():
     assert unit.probed[260 + 22][1] != unit.probed[300][1]
 
 
+def test_words_without_phase_lock_update_nothing():
+    x = channel_words(600, 42)
+    defect = np.zeros(600, dtype=np.uint8)
+    lock = np.zeros(600, dtype=np.uint8)
+    lock[150:] = 1
+    unit, expected = check_against_reference(x, defect, bank(), lock=lock)
+    coef = expected["coef"]
+    assert (coef[: 150 + 28] == C.COEF_RESET).all()
+    assert (coef[-1] != C.COEF_RESET).any()
+    levels = expected["level"]
+    assert (levels[: 150 + 22] == C.LEVEL_RESET).all()
+    assert (levels[-1] != C.LEVEL_RESET).any()
+
+
+def test_fall_of_phase_lock_returns_to_the_last_loaded_set():
+    x = channel_words(800, 43)
+    defect = np.zeros(800, dtype=np.uint8)
+    lock = np.ones(800, dtype=np.uint8)
+    lock[400:460] = 0
+    lock[650:] = 0
+    new_coef = [0] * 11
+    new_coef[5] = 120
+    new_coef[6] = 6
+    new_level = [v - 2 for v in C.LEVEL_RESET]
+    marks = {500: ((1 << C.GRP_COEF) | (1 << C.GRP_LEVEL), bank(coef=new_coef, level=new_level))}
+    probes = (400 + 22, 400 + 23, 400 + 28, 400 + 29, 650 + 22, 650 + 23, 650 + 28, 650 + 29)
+    unit, expected = check_against_reference(x, defect, bank(), marks, probes=probes, lock=lock)
+    coef = expected["coef"]
+    start = np.array(C.COEF_RESET) << C.LMS_ACC_SHIFT
+    assert (coef[400 + 27] != C.COEF_RESET).any()
+    assert np.array_equal(unit.probed[400 + 29][0], start)
+    assert (coef[400 + 28 : 460 + 28] == C.COEF_RESET).all()
+    assert (coef[460 + 29 + 28] != C.COEF_RESET).any()
+    # After the commit the set of that commit is the one returned to
+    assert (coef[650 + 27] != new_coef).any()
+    assert np.array_equal(unit.probed[650 + 29][0], np.array(new_coef) << C.LMS_ACC_SHIFT)
+    assert (coef[650 + 28 :] == new_coef).all()
+
+    # The levels do the same, D_LVL words after the word of the fall
+    levels = expected["level"]
+    assert unit.probed[400 + 22][1] != [v << C.LVL_ACC_SHIFT for v in C.LEVEL_RESET]
+    assert unit.probed[400 + 23][1] == [v << C.LVL_ACC_SHIFT for v in C.LEVEL_RESET]
+    assert (levels[400 + 22 : 460 + 22] == C.LEVEL_RESET).all()
+    assert unit.probed[650 + 23][1] == [v << C.LVL_ACC_SHIFT for v in new_level]
+    assert (levels[650 + 22 :] == new_level).all()
+
+
+def test_fall_of_phase_lock_with_loops_off_keeps_the_sets():
+    x = channel_words(600, 44)
+    defect = np.zeros(600, dtype=np.uint8)
+    lock = np.ones(600, dtype=np.uint8)
+    lock[400:] = 0
+    marks = {300: (1 << C.GRP_ADAPT, bank(adapt=adapt_word(2, 6, 0, 0)))}
+    _, expected = check_against_reference(x, defect, bank(), marks, lock=lock)
+    coef = expected["coef"]
+    levels = expected["level"]
+    assert (coef[300] != C.COEF_RESET).any() and (levels[300] != C.LEVEL_RESET).any()
+    assert (coef[300:] == coef[300]).all() and (levels[300:] == levels[300]).all()
+
+
 def test_commit_discards_updates_of_earlier_words():
     x = channel_words(500, 51)
     defect = np.zeros(500, dtype=np.uint8)
@@ -331,15 +406,16 @@ def test_stream_model_records_match_reference():
     words = pack_adc(samples.astype(np.int64).reshape(-1, 4))
     model = StreamModel()
     model.start_run()
+    lock = []
     for first in range(0, 600, 91):
-        model.push_words(words[first : first + 91])
+        lock += model.push_words(words[first : first + 91])["phase_lock"].tolist()
 
     # Conditioning runs ahead of the loops, so its output is the reference input
     registers = model.regs.committed
     static = model.regs.static
     cond = Conditioner(registers["loop_gain"], static["DEFECT_LEVEL"], static["DEFECT_TIME"])
     out = cond.run(unpack_adc(words))
-    expected = reference(out["y"], out["defect"].astype(int), bank())
+    expected = reference(out["y"], out["defect"].astype(int), bank(), lock=lock)
     assert np.array_equal(model.live_coefficients(), expected["coef"])
     assert np.array_equal(model.live_levels(), expected["level"])
     assert model.decided_words() == 600 - 12
@@ -353,7 +429,9 @@ def test_run_start_loads_committed_sets():
     model = StreamModel()
     model.start_run()
     model.push_words(words)
-    assert (model.live_coefficients()[-1] != C.COEF_RESET).any()
+    # Without a sync the timing loop never locks, so neither set moves
+    assert (model.live_coefficients()[-1] == C.COEF_RESET).all()
+    assert (model.live_levels()[-1] == C.LEVEL_RESET).all()
     model.stop_run()
     # Disabled commit: the next run starts from the new sets
     model.write(C.REG["COEF0"] + 4 * 5, 100)
