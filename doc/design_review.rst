@@ -14,7 +14,8 @@ model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
 The review of the first fixes for those two slips gave R47 to R49.
 The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
-gave R50. A sweep of the model outside the test lists gave R51.
+gave R50. A sweep of the model outside the test lists gave R51, and a
+sweep of the adapted equalizer from random start points gave R52.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -610,4 +611,28 @@ of them pass.
        named model cases ``sweep_800-seed526-minus4``,
        ``sweep_1200-seed535-plus4`` and ``sweep_800-seed500-minus4``,
        ``test-model-targets``, ``ap_no_accept_before_ineligible`` in every
+       top-level test
+   * - R52
+     - Variant S at 1.6 Gbit/s from ±4%, DCO_INIT 15000, ADAPT at its reset
+       value, random start points. The block LMS adapted from word 0 on the
+       decisions of a loop that still slipped, and in 16 of 64 model runs
+       the equalizer settled one or two taps off centre, so every bit after
+       lock came from instants 4n-4 to 4n-1 or 4n-2 to 4n+1 instead of
+       D = 3. Variant A at 1.55 Gbit/s did the same in 15 of 64. With only
+       the coefficients held before phase lock, a slip with phase lock set
+       (after a step of the channel rate, or on a flag raised on a slipping
+       loop) still moved them, and levels learnt during the slip could
+       shift the decisions after relock.
+     - high
+     - Both loops take updates only from words with phase lock, and the
+       update of the word at which phase lock falls returns each loop to
+       the set of its last run start or commit. The lock flag of each word
+       is kept beside its samples in the equalized line. A centre-tap
+       constraint was not needed, since none of 600 lock runs and 311
+       relock runs of the model settled off centre.
+     - ``test_target_fixed_bit_offset_after_lock`` and
+       ``test_target_fixed_bit_offset_after_relock`` (``make
+       test-model-targets``), the phase lock tests of
+       ``test_model_adapt.py``, ``ap_acc_hold_before_lock``,
+       ``ap_acc_hold_unlocked_word`` and ``ap_unlocked_no_update`` in every
        top-level test

@@ -478,6 +478,46 @@ each pattern over the run.
      - 0.9
      - 2,582 words
 
-Not run: the closed loop with the detector's own decisions, the timing
-loop and the DC and asymmetry loops together, and any BER with adaptation
-on.
+These runs left out the detector's own decisions, the timing loop and the
+DC and asymmetry loops, and measured no BER.
+
+The rules of section "Phase lock" come from runs of the bit-exact model in
+closed loop on the same channel, from the reset coefficients and levels
+with ADAPT at its reset value. Each run started at a random point of the
+frame (``start_fs`` uniform over one frame) with CTRL.ENABLE at a random
+edge from 25 to 50. Variant S ran at 1.6 Gbit/s with DCO_INIT 15000 and
+variant A at 1.55 Gbit/s with NCO_INIT rounded as the testbench rounds it.
+The lock runs were 16,000 bits from ±4%. The relock runs were 40,000 bits
+at 0 ppm with a rate step of ±1% at bit 14,000, which makes the loop slip
+until phase lock falls. For each run we compared the bits after the last
+rise of phase lock and 500 more words with the channel bits at instants
+4n-D to 4n-D+3 for D = 0 to 6, and took the best D.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Lock runs off centre (S, A)
+     - Relock runs off centre (S, A)
+   * - Updates from word 0
+     - 16 of 64, 15 of 64
+     - 25 of 40, 26 of 40
+   * - Coefficients held without phase lock
+     - 2 of 164, 0 of 164
+     - 20 of 40, 12 of 40
+   * - Coefficients held and returned on a fall, levels free
+     - 0 of 250, 0 of 250
+     - 1 of 236, 0 of 236
+   * - Both loops held and returned on a fall
+     - 0 of 300, 0 of 300
+     - 0 of 156, 0 of 155
+
+One more relock run of variant A locked again only 400 bits before its
+end and is left out of the last row. The two lock runs off centre with the
+coefficients held had phase lock set
+while the loop still slipped, and the relock run off centre with the
+levels free had levels compressed by the slip when phase lock rose again.
+Holding the levels before the first phase lock costs little. Over the first
+500 words after lock the bit error rate at D = 3 was about 1.15% in both
+variants, against 0.96% (S) and 0.99% (A) with the levels free, and after
+that the two agree.

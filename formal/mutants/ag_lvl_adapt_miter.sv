@@ -5,6 +5,7 @@ module ag_lvl_adapt_miter (
     cond_valid_s3,
     cond_marker_s3,
     eq_lvl_word,
+    eq_lvl_lock,
     eq_lvl_bundle,
     regs_level,
     regs_adapt,
@@ -19,6 +20,7 @@ module ag_lvl_adapt_miter (
   input wire cond_valid_s3;
   input wire cond_marker_s3;
   input wire [AG_YWORD_W-1:0] eq_lvl_word;
+  input wire eq_lvl_lock;
   input wire [AG_BUNDLE_W-1:0] eq_lvl_bundle;
   input wire [AG_LVL_BUS_W-1:0] regs_level;
   input wire [AG_ADAPT_W-1:0] regs_adapt;
@@ -55,6 +57,7 @@ module ag_lvl_adapt_miter (
     `AG_MUTANT_SAME(lvl_marker_q)
     `AG_MUTANT_SAME(lvl_run_words_q)
     `AG_MUTANT_SAME(lvl_prev_bits_q)
+    `AG_MUTANT_SAME(lvl_prev_lock_q)
     `AG_MUTANT_SAME(lvl_gain_q)
     `AG_MUTANT_SAME(lvl_level_en_q)
     `AG_MUTANT_SAME(lvl_y_s2)
@@ -62,6 +65,8 @@ module ag_lvl_adapt_miter (
     `AG_MUTANT_SAME(lvl_gain_s2)
     `AG_MUTANT_SAME(lvl_level_en_s2)
     `AG_MUTANT_SAME(lvl_defect_s2)
+    `AG_MUTANT_SAME(lvl_lock_s2)
+    `AG_MUTANT_SAME(lvl_fall_s2)
     `AG_MUTANT_SAME(lvl_high_s3)
     `AG_MUTANT_SAME(lvl_low_s3)
     `AG_MUTANT_SAME(lvl_part_s3)
@@ -70,6 +75,9 @@ module ag_lvl_adapt_miter (
     `AG_MUTANT_SAME(lvl_gain_s3)
     `AG_MUTANT_SAME(lvl_level_en_s3)
     `AG_MUTANT_SAME(lvl_defect_s3)
+    `AG_MUTANT_SAME(lvl_lock_s3)
+    `AG_MUTANT_SAME(lvl_fall_s3)
+    `AG_MUTANT_SAME(lvl_start_q)
     `AG_MUTANT_SAME(lvl_acc_q)
     `AG_MUTANT_AFTER(1, lvl_load_words_q)
   end
