@@ -132,7 +132,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.22% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step; a model sweep of 600 lock runs and 300 relock runs found none off centre, with one variant A relock too late to measure | `make test-model-targets` |
+| Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep of 600 lock runs and 300 relock runs found none off centre, and one variant A relock came too late to measure | `make test-model-targets` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +633 ps, in the loop filter of `ag_tr` (last step of a fine-event correction into the integrator); A +715 ps, in the sync detector of `ag_tr` (reference time into a registered span of the cross-window rule); ACS loop +1,106 ps (S) and +1,105 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 140,515 in variant S (`ag_eq` 64,335, `ag_vit` 23,422, `ag_tr` 21,187, `ag_lvl` 13,678, `ag_regs` 13,219, `ag_cond` 4,163) and 148,597 in variant A (`ag_vit` 22,101, `ag_tr` 20,060, `ag_interp` 9,981) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_fir` 27,795 cells, 3,464 µm², setup +843 ps and +1,418 ps, hold +64 ps and +55 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_eq_grad` 17,171 cells, 1,988 µm², setup +575 ps and +1,299 ps, hold +64 ps and +42 ps; `ag_eq_lms` 13,000 cells, 1,660 µm², setup +415 ps and +924 ps, hold +41 ps and +49 ps; `ag_tr` 20,975 cells, 2,440 µm², setup +336 ps and +1,424 ps, hold +52 ps and +37 ps; `ag_tr_a` 20,419 cells, 2,395 µm², setup +313 ps and +1,405 ps, hold +49 ps and +35 ps; `ag_regs_a` 15,572 cells, 2,047 µm², setup +931 ps and +1,434 ps, hold +43 ps and +31 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in any of the 15 runs | `make pnr UNIT=<unit>` |
