@@ -117,9 +117,9 @@ no wire load. The layout figures are per unit, from `make pnr`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.089e-2 against 1.085e-2 (1.00x) over 1,004,640 bits, no slip in either | `make ber` |
+| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.101e-2 against 1.085e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.189e-2 against 1.175e-2 (1.01x), no slip in either | `make ber-fixed` |
-| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.94e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
+| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.96e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
 | The same at 1.2 Gbit/s | within 1.5x of the twin | 3.77e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
 | The same at 0.8 Gbit/s | within 1.5x of the twin | 9.75e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
