@@ -58,7 +58,10 @@ leaves ``ag_vit`` 18 cycles after the word left ``ag_eq`` in variant S, and
 earlier in words when the valid stream has gaps. ``ag_eq`` and ``ag_lvl``
 each keep the bundles in a small FIFO and read bundle *m* when a fixed
 later word passes a fixed stage, so the decisions meet the samples of the
-same word number in both variants. ``ag_lvl`` takes the valid and marker
+same word number in both variants. ``ag_eq`` keeps the phase lock flag
+of each word beside its equalized samples, and both loops read it with the
+decisions, because they learn only from words in phase lock. ``ag_lvl``
+takes the valid and marker
 of the conditioned word as well, to know four cycles ahead which word
 reaches it next. The adaptation notes give the stages and delays.
 
@@ -168,8 +171,9 @@ number of registers between the unit's input and the signal.
    * - ``tr_freq_lock``, ``tr_phase_lock``
      - 1, 1
      - ``ag_tr``
-     - ``ag_regs``, ``ag_out``
-     - lock state
+     - ``ag_regs``, ``ag_out``, and ``ag_eq`` for ``tr_phase_lock``
+     - lock state. The phase lock of word *m* loads at the edge at which
+       word *m* reaches ``eq_word_s4``, which the adaptive loops rely on
    * - ``tr_clamp_min``, ``tr_clamp_max``
      - 1, 1
      - ``ag_tr``
