@@ -14,7 +14,8 @@ model and the testbench, which gave R41 to R44, and the two slips after
 lock that the cross-window and tracking rules brought in gave R45 and R46.
 The review of the first fixes for those two slips gave R47 to R49.
 The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
-gave R50. A sweep of the model outside the test lists gave R51.
+gave R50. A sweep of the model outside the test lists gave R51, and a
+sweep of variant A with the first sync wiped out gave R52 and R53.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -611,3 +612,41 @@ of them pass.
        ``sweep_1200-seed535-plus4`` and ``sweep_800-seed500-minus4``,
        ``test-model-targets``, ``ap_no_accept_before_ineligible`` in every
        top-level test
+   * - R52
+     - Variant A, 0.8 Gbit/s -4%, NCO_INIT 0x8000, the first sync after
+       the enable wiped out, channel seed 30110 from bit 283 with enable at
+       edge 31. The cross-window rule confirmed a sync 13,169 eighths back
+       with a correct fine event of 644. The next sync came 126 words
+       later, and its span of -38 was the error of ``adj`` (second-order
+       term and the shorter loop lag of variant A), which the tracking
+       window took as a frequency error. The loop ran 0.25% off, phase
+       lock rose on the score and six bits slipped under it. Seed 30019
+       did the same with 13 slips.
+     - high
+     - After a fine event of the cross-window rule the next tracking
+       window only places the reference (``settle``), and the span of the
+       frame after it measures the corrected rate. The rule is shared with
+       variant S.
+     - the named model cases ``wiped_800-seed30019-minus4`` and
+       ``wiped_800-seed30110-minus4``, ``test_target_wiped_first_sync_a``,
+       ``ap_settle_window_places_only``, ``test-model-targets``
+   * - R53
+     - Variant A, wiped first sync, seeds 30176 and 30233 at 0.8 Gbit/s
+       -4% and 36026 at 1.2 Gbit/s -4%. The first search window had no
+       sync and accepted a data pair (131 to 139 eighths) as the
+       reference. A sync in a later tracking window passed ``dev`` on the
+       span to that pair, and the fine event left the loop 1% to 4% off.
+       A score block passed on the slipping loop, and phase lock stood
+       over 42 to 234 slips until a strike or three missed syncs cleared
+       it.
+     - high
+     - A reference that no spacing has confirmed (a search window winner,
+       the later of two syncs, a two-frame winner that failed ``dev``)
+       must pass ``dev`` on the span of the sync that confirms it, or the
+       winner replaces it. The rule is shared with variant S. Clearing
+       phase lock on a missed sync before ``held`` also removed one of the
+       two cases left, but made 3 of 150 normal runs late and was not
+       taken. Two cases remain (README, Known issues).
+     - the named model cases ``wiped_800-seed30176-minus4``,
+       ``wiped_800-seed30233-minus4``, ``wiped_1200-seed36026-minus4``,
+       ``ap_confirm_needs_fitting_reference``, ``test-model-targets``

@@ -234,6 +234,7 @@ module ag_tr (
   wire signed [ TIME_W-1:0] tr_cross_err;
   wire        [ DIST_W-1:0] tr_cross_dist;
   wire        [ DIST_W-1:0] tr_later_dist;
+  wire        [TOTAL_W-1:0] tr_later_total;
   wire        [TOTAL_W-1:0] tr_best;
   wire        [ DIST_W-1:0] tr_dist_aged;
   wire        [ DIST_W-1:0] tr_rdist_aged;
@@ -272,6 +273,7 @@ module ag_tr (
       .tr_cross_err        (tr_cross_err),
       .tr_cross_dist       (tr_cross_dist),
       .tr_later_dist       (tr_later_dist),
+      .tr_later_total      (tr_later_total),
       .tr_best             (tr_best),
       .tr_dist_aged        (tr_dist_aged),
       .tr_rdist_aged       (tr_rdist_aged),
@@ -307,6 +309,7 @@ module ag_tr (
       .tr_cross_err       (tr_cross_err),
       .tr_cross_dist      (tr_cross_dist),
       .tr_later_dist      (tr_later_dist),
+      .tr_later_total     (tr_later_total),
       .tr_best            (tr_best),
       .tr_dist_aged       (tr_dist_aged),
       .tr_rdist_aged      (tr_rdist_aged),

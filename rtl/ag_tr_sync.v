@@ -18,6 +18,7 @@ module ag_tr_sync (
     tr_cross_err,
     tr_cross_dist,
     tr_later_dist,
+    tr_later_total,
     tr_best,
     tr_dist_aged,
     tr_rdist_aged,
@@ -95,6 +96,7 @@ module ag_tr_sync (
   input wire [TIME_W-1:0] tr_cross_err;  // signed
   input wire [DIST_W-1:0] tr_cross_dist;
   input wire [DIST_W-1:0] tr_later_dist;
+  input wire [TOTAL_W-1:0] tr_later_total;
   input wire [TOTAL_W-1:0] tr_best;
   input wire [DIST_W-1:0] tr_dist_aged;
   input wire [DIST_W-1:0] tr_rdist_aged;
@@ -136,6 +138,9 @@ module ag_tr_sync (
   reg                       tr_second_q;
   reg                       tr_held_q;
   reg                       tr_strike_q;  // one wide span seen before the reference is held
+  reg                       tr_settle_q;  // the next tracking window only places the reference
+  reg                       tr_unchecked_q;  // no spacing has confirmed the reference pair
+  reg        [ TOTAL_W-1:0] tr_ref_total_q;
   reg signed [  TIME_W-1:0] tr_last_span_q;  // span of the last sync the reference ran on past
   reg        [FRAMES_W-1:0] tr_frames_q;  // frames since that sync or the last placement
   reg        [  FRAC_W-1:0] tr_frac_q;
@@ -243,8 +248,12 @@ module ag_tr_sync (
   wire        [RATE_W-1:0] tr_span_scaled;
   wire signed [ DEV_W-1:0] tr_span_rate;
   wire signed [ DEV_W-1:0] tr_dev;
+  wire signed [ DEV_W-1:0] tr_ref_dev;
   wire signed [ DEV_W-1:0] tr_total_tol;
   wire        [TIME_W-1:0] tr_span_mag;
+  wire                     tr_spaced;
+  wire                     tr_ref_fits;
+  wire                     tr_replace;
   wire                     tr_confirm;
   wire                     tr_track_miss;
   wire                     tr_search_confirm;
@@ -255,10 +264,18 @@ module ag_tr_sync (
       {{3{tr_span_scaled[RATE_W-1]}}, tr_span_scaled[RATE_W-1:17]}
       : {{2{tr_span_scaled[RATE_W-1]}}, tr_span_scaled[RATE_W-1:16]};
   assign tr_dev = $signed({2'b00, tr_best}) - SYNC_TOTAL - tr_span_rate;
+  assign tr_ref_dev = $signed({2'b00, tr_ref_total_q}) - SYNC_TOTAL - tr_span_rate;
   assign tr_total_tol = $signed({{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
   assign tr_span_mag = tr_span[TIME_W-1] ? -tr_span : tr_span;
-  assign tr_confirm = tr_track_close && tr_track_winner && (tr_dev <= tr_total_tol) &&
+  assign tr_spaced = tr_track_close && tr_track_winner && (tr_dev <= tr_total_tol) &&
       (tr_dev >= -tr_total_tol);
+
+  // A reference that no spacing has confirmed must fit the span too, or it
+  // was a data pair and the winner takes its place.
+  assign tr_ref_fits = !tr_unchecked_q || ((tr_ref_dev <= tr_total_tol) &&
+      (tr_ref_dev >= -tr_total_tol));
+  assign tr_confirm = tr_spaced && tr_ref_fits;
+  assign tr_replace = tr_spaced && !tr_ref_fits;
   assign tr_track_miss = tr_track_close && !tr_confirm;
   assign tr_search_confirm = tr_search_close && tr_cross;
 
@@ -275,12 +292,12 @@ module ag_tr_sync (
   assign tr_cross_wide = outside(tr_cross_err, tr_dead_wide);
   assign tr_event_span = !tr_refok_q ? tr_cross_wide : tr_grow_wide_q;
   assign tr_span_wide = tr_span_wide_q;
-  assign tr_strike_event = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
-      tr_span_wide && tr_event_span;
+  assign tr_strike_event = tr_confirm && !tr_settle_q && tr_plock_block && !tr_held_q &&
+      tr_strike_q && tr_span_wide && tr_event_span;
   assign tr_strike_beside = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
       tr_span_wide && !tr_event_span;
-  assign tr_event = ((tr_confirm || tr_search_confirm) && !tr_plock_block && tr_event_span) ||
-      tr_strike_event;
+  assign tr_event = (((tr_confirm && !tr_settle_q) || tr_search_confirm) && !tr_plock_block &&
+      tr_event_span) || tr_strike_event;
 
   // REFERENCE MOVE IN PHASE LOCK, an eighth of the clipped span
   wire signed [TIME_W-1:0] tr_tol_wide;
@@ -326,6 +343,9 @@ module ag_tr_sync (
   reg                        tr_second_next;
   reg                        tr_held_next;
   reg                        tr_strike_next;
+  reg                        tr_settle_next;
+  reg                        tr_unchecked_next;
+  reg         [ TOTAL_W-1:0] tr_ref_total_next;
   reg signed  [  TIME_W-1:0] tr_last_span_next;
   reg         [FRAMES_W-1:0] tr_frames_next;
   reg         [  FRAC_W-1:0] tr_frac_next;
@@ -349,24 +369,42 @@ module ag_tr_sync (
     tr_second_next = tr_second_q;
     tr_held_next = tr_held_q;
     tr_strike_next = tr_strike_q;
+    tr_settle_next = tr_settle_q;
+    tr_unchecked_next = tr_unchecked_q;
+    tr_ref_total_next = tr_ref_total_q;
     tr_last_span_next = tr_last_span_q;
     tr_frames_next = tr_frames_q;
     tr_frac_next = tr_frac_q;
 
     if (!tr_refok_q) begin
       if (tr_search_take) begin
-        tr_refok_next  = 1'b1;
+        tr_refok_next = 1'b1;
         tr_second_next = 1'b0;
-        tr_time_next   = tr_cross ? tr_time_cross : tr_winner ? tr_time_ref : tr_time_later;
+        tr_time_next = tr_cross ? tr_time_cross : tr_winner ? tr_time_ref : tr_time_later;
+        tr_unchecked_next = !tr_cross;
+        tr_ref_total_next = tr_winner ? tr_best : tr_later_total;
         // A sync one frame after a candidate of the last window confirms at once.
         if (tr_cross) begin
-          tr_flock_next = 1'b1;
-          tr_miss_next  = {COUNT_W{1'b0}};
+          tr_flock_next  = 1'b1;
+          tr_miss_next   = {COUNT_W{1'b0}};
+          tr_settle_next = tr_event;
         end
       end
+    end else if (tr_replace) begin
+      tr_time_next      = tr_time_ref;
+      tr_second_next    = 1'b0;
+      tr_settle_next    = 1'b0;
+      tr_ref_total_next = tr_best;
+      tr_last_span_next = {TIME_W{1'b0}};
+      tr_frames_next    = FRAMES_ONE;
     end else if (tr_confirm) begin
       tr_miss_next = {COUNT_W{1'b0}};
-      if (!tr_plock_block) begin
+      tr_settle_next = 1'b0;
+      tr_unchecked_next = 1'b0;
+      // The correction of a cross-window event can land after most of the
+      // frame to this sync, so its span measures no rate and only places
+      // the reference.
+      if (!tr_plock_block || tr_settle_q) begin
         tr_time_next      = tr_time_ref;
         tr_flock_next     = 1'b1;
         tr_second_next    = 1'b0;
@@ -420,6 +458,8 @@ module ag_tr_sync (
         end
       end
     end else if (tr_track_close) begin
+      tr_settle_next = 1'b0;
+      tr_unchecked_next = 1'b0;
       if (tr_freq_lock) begin
         tr_time_next   = tr_time_on;
         tr_miss_next   = (tr_miss_q == COUNT_MAX) ? COUNT_MAX : tr_miss_q + 4'd1;
@@ -428,9 +468,10 @@ module ag_tr_sync (
         // since the acquisition gains slip the loop at 0.8 Gbit/s.
         if (tr_plock_block && tr_held_q) tr_good_next = tr_good_inc;
       end else if (!tr_second_q) begin
-        tr_time_next   = tr_time_on;
-        tr_second_next = 1'b1;
-        tr_frames_next = tr_frames_inc;
+        tr_time_next      = tr_time_on;
+        tr_second_next    = 1'b1;
+        tr_frames_next    = tr_frames_inc;
+        tr_unchecked_next = tr_unchecked_q;
       end else if (tr_track_winner) begin
         // A clear winner that fails dev over two frames becomes the
         // reference, which saves the frames of a new search window.
@@ -438,6 +479,8 @@ module ag_tr_sync (
         tr_second_next    = 1'b0;
         tr_last_span_next = {TIME_W{1'b0}};
         tr_frames_next    = FRAMES_ONE;
+        tr_unchecked_next = 1'b1;
+        tr_ref_total_next = tr_best;
       end else begin
         tr_refok_next = 1'b0;
       end
@@ -461,6 +504,8 @@ module ag_tr_sync (
     end
     if (!tr_refok_next) begin
       tr_second_next    = 1'b0;
+      tr_settle_next    = 1'b0;
+      tr_unchecked_next = 1'b0;
       tr_last_span_next = {TIME_W{1'b0}};
       tr_frames_next    = FRAMES_ONE;
     end
@@ -525,6 +570,9 @@ module ag_tr_sync (
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
       tr_strike_q     <= 1'b0;
+      tr_settle_q     <= 1'b0;
+      tr_unchecked_q  <= 1'b0;
+      tr_ref_total_q  <= {TOTAL_W{1'b0}};
       tr_last_span_q  <= {TIME_W{1'b0}};
       tr_frames_q     <= FRAMES_ONE;
       tr_frac_q       <= {FRAC_W{1'b0}};
@@ -549,6 +597,9 @@ module ag_tr_sync (
       tr_second_q     <= 1'b0;
       tr_held_q       <= 1'b0;
       tr_strike_q     <= 1'b0;
+      tr_settle_q     <= 1'b0;
+      tr_unchecked_q  <= 1'b0;
+      tr_ref_total_q  <= {TOTAL_W{1'b0}};
       tr_last_span_q  <= {TIME_W{1'b0}};
       tr_frames_q     <= FRAMES_ONE;
       tr_frac_q       <= {FRAC_W{1'b0}};
@@ -573,6 +624,9 @@ module ag_tr_sync (
       tr_second_q     <= tr_second_next;
       tr_held_q       <= tr_held_next;
       tr_strike_q     <= tr_strike_next;
+      tr_settle_q     <= tr_settle_next;
+      tr_unchecked_q  <= tr_unchecked_next;
+      tr_ref_total_q  <= tr_ref_total_next;
       tr_last_span_q  <= tr_last_span_next;
       tr_frames_q     <= tr_frames_next;
       tr_frac_q       <= tr_frac_next;

@@ -29,6 +29,7 @@ module ag_tr_window (
     tr_cross_err,
     tr_cross_dist,
     tr_later_dist,
+    tr_later_total,
     tr_best,
     tr_dist_aged,
     tr_rdist_aged,
@@ -95,6 +96,7 @@ module ag_tr_window (
   output wire [TIME_W-1:0] tr_cross_err;  // signed
   output wire [DIST_W-1:0] tr_cross_dist;
   output wire [DIST_W-1:0] tr_later_dist;
+  output wire [TOTAL_W-1:0] tr_later_total;
   output wire [TOTAL_W-1:0] tr_best;
   output wire [DIST_W-1:0] tr_dist_aged;
   output wire [DIST_W-1:0] tr_rdist_aged;
@@ -169,6 +171,7 @@ module ag_tr_window (
   assign tr_two_syncs = !tr_wdef_q && tr_bwide_q && tr_rwide_q && (tr_pair_gap >= PAIR_GAP_LO) &&
       (tr_pair_gap <= PAIR_GAP_HI);
   assign tr_later_dist = (tr_rdist_aged < tr_dist_aged) ? tr_rdist_aged : tr_dist_aged;
+  assign tr_later_total = (tr_rdist_aged < tr_dist_aged) ? tr_rtotal_q : tr_best_q;
 
   // CROSS-WINDOW RULE
   // Search distances never saturate, so the unaged values are compared with

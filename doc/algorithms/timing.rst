@@ -428,7 +428,20 @@ candidate of the first combination that follows is a confirmed sync: ``refok
 timing apply with that ``span`` and the candidate as the winner. So
 ``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
 ``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
-correction as for a tracking window. Then ``prev = 0``.
+correction as for a tracking window. Then ``prev = 0``, and ``settle =
+1`` when the fine event occurred.
+
+The reference correction ``adj`` is a first-order estimate of the phase
+that the old rate gathers before the correction reaches the sampling, and
+it assumes the lag of variant S. A candidate of the cross-window rule can
+lie up to a frame back, so the next sync can follow the correction within
+a small part of a frame. The error of ``adj`` then reaches about 35 eighths
+at 0.8 Gbit/s in variant A (2nd order term and shorter lag), and the span
+of that sync holds little else. Taken as the growth of one frame it left
+the loop 0.2% to 0.25% off, and phase lock passed it while the sampling
+slipped bits. The first tracking window after a cross-window fine event
+therefore only places the reference (sync timing, step 2), and the span of
+the following frame measures the corrected rate.
 
 A search window that closes without a reference sets ``prev = 1`` and
 stores its own candidates, so the rule always looks one window back. A
@@ -485,6 +498,19 @@ Sync timing
      - 0, 1
      - 0
      - a confirmed sync in phase lock had a wide span before ``held``
+   * - ``settle``
+     - 0, 1
+     - 0
+     - the next tracking window follows a fine event of the cross-window
+       rule
+   * - ``unchecked``
+     - 0, 1
+     - 0
+     - no spacing has confirmed the pair of the reference
+   * - ``ref_total``
+     - 0 to 176
+     - 0
+     - total of that pair
    * - ``frac``
      - 0 to 7
      - 0
@@ -522,10 +548,12 @@ tracking window.
    If a current candidate follows a previous one (cross-window rule), it
    is a confirmed sync as that section states. Otherwise, if the winner is
    accepted it becomes the reference: ``refok = 1``, ``second = 0``,
-   ``tsync = bdist - 15456``. Otherwise, if the window holds two syncs,
-   the later of the two pairs becomes the reference in the same way, with
-   ``tsync = min(bdist, rdist) - 15456``. The window resets, and ``prev``
-   is set as the cross-window rule states. Nothing else changes.
+   ``tsync = bdist - 15456``, ``unchecked = 1`` and ``ref_total = best``.
+   Otherwise, if the window holds two syncs, the later of the two pairs
+   becomes the reference in the same way, with ``tsync = min(bdist, rdist)
+   - 15456`` and ``ref_total`` the total of that pair (``best`` when the
+   distances are equal). The window resets, and ``prev`` is set as the
+   cross-window rule states. Nothing else changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -536,8 +564,11 @@ tracking window.
 
       dev = best - 144 - ((span * 611) >> (16 + second))
 
-   the sync is *confirmed* when the winner is accepted and ``|dev| <=
-   TOTAL_TOL``. In the two-frame window (``second = 1``, which occurs only
+   the winner *spaces* when it is accepted and ``|dev| <= TOTAL_TOL``.
+   With ``unchecked = 1`` the reference must fit the span too, with
+   ``ref_dev = ref_total - 144 - ((span * 611) >> (16 + second))`` and
+   ``|ref_dev| <= TOTAL_TOL``. The sync is *confirmed* when the winner
+   spaces and the reference fits. In the two-frame window (``second = 1``, which occurs only
    while ``flock = 0``) the margin is dropped from the acceptance, so the
    winner needs ``wdef = 0``, ``btie = 0``, ``bnext = 0`` and ``bwide =
    1`` only. The
@@ -560,7 +591,16 @@ tracking window.
       growth = clampw(g >> (frames - 1), -1024, 1024)    frames = 1, 2
       growth = clampw((g * 85) >> 8, -1024, 1024)        frames = 3
 
-   - Confirmed: ``miss = 0``, and then one of the following.
+   Every close sets ``settle = 0`` and ``unchecked = 0`` after the rules
+   below, except where a rule sets them.
+
+   - The winner spaces but the reference does not fit: the winner becomes
+     the reference, placed as below, with ``second = 0``, ``unchecked =
+     1`` and ``ref_total = best``. Nothing else changes.
+   - Confirmed with ``settle = 1``: ``miss = 0``, the reference is placed,
+     ``flock = 1`` and ``second = 0``. There is no fine event, and
+     ``plock``, ``held`` and ``strike`` keep their values.
+   - Confirmed otherwise: ``miss = 0``, and then one of the following.
 
      - ``P = 0``: with ``err = growth``, a *fine event* occurs if
        ``|err| > 4*FINE_DEAD``. Then the reference is placed, ``flock =
@@ -588,11 +628,12 @@ tracking window.
      + 1, 3)``. With ``P = 1`` and ``held = 1`` also ``good = min(good +
      1, 15)``.
    - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
-     second frame, ``tsync = t - 15456``, ``second = 1`` and ``frames =
-     min(frames + 1, 3)``.
+     second frame, ``tsync = t - 15456``, ``second = 1``, ``frames =
+     min(frames + 1, 3)``, and ``unchecked`` keeps its value.
    - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
-     ``dev``: the winner becomes the reference, placed as above, and
-     ``second = 0``, so a one-frame window follows.
+     ``dev``: the winner becomes the reference, placed as above,
+     ``second = 0``, ``unchecked = 1`` and ``ref_total = best``, so a
+     one-frame window follows.
    - Not confirmed, ``F = 0``, ``second = 1``, without a winner: the
      reference is dropped, ``refok = 0``.
 
@@ -603,7 +644,8 @@ tracking window.
    or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
    "Phase score"). If ``plock = 0`` then ``held = 0``, ``strike = 0``,
    ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then
-   ``second = 0``, ``last_span = 0`` and ``frames = 1``.
+   ``second = 0``, ``settle = 0``, ``unchecked = 0``, ``last_span = 0``
+   and ``frames = 1``.
 5. The pair of the word enters the window as follows. With ``refok = 0``
    after steps 1 to 4 and ``refok = 1`` before them, or a search window
    that took a reference in step 1, the window resets, ``swords = 0`` and
@@ -654,6 +696,18 @@ two-frame window drops the margin, since a window without a winner there
 drops the reference and costs a search window. Its pairs near the
 expected point are the sync and a few data pairs, and ``dev`` alone
 screens them (an 8T-8T pair fails it by about 15 eighths).
+
+A search window that misses its sync, for example to a wiped sync, can
+still have an accepted winner, most often an 8T-8T pair, and that pair
+becomes the reference. A sync in the next tracking window can then pass
+``dev`` on a span that holds the offset of the data pair, and the fine
+event moves the loop by 1% to 5% the wrong way. A score block that passed
+on the slipping loop then set phase lock, and the flag stood over hundreds
+of slips until a strike or three missed syncs cleared it. Both ends of a
+spacing are syncs read at the same rate, so until a spacing has confirmed
+the reference pair, it must pass ``dev`` on the same span as the winner.
+A data pair fails by 10 to 20 eighths, and the winner, most often the
+sync, takes its place at the cost of one frame.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling

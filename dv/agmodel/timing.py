@@ -254,6 +254,9 @@ class TimingLoop:
         self.second = 0
         self.held = 0
         self.strike = 0
+        self.settle = 0  # the next tracking window only places the reference
+        self.unchecked = 0  # no spacing has confirmed the reference pair
+        self.ref_total = 0  # total of that pair
         self.frac = 0
         self.flock = 0
         self.plock = 0
@@ -340,6 +343,8 @@ class TimingLoop:
                     self.refok = 1
                     self.second = 0
                     self.tsync = later - FRAME
+                    self.unchecked = 1
+                    self.ref_total = window.best if later == window.dist else window.rtotal
                 elif follows is not None:
                     # A sync one frame after a sync of the last window
                     # confirms at once, as a tracking window would.
@@ -348,6 +353,7 @@ class TimingLoop:
                     self.refok = 1
                     event = self._confirmed(pos + span, pos, span, 0)
                     self._correction(event, pos)
+                    self.settle = int(event is not None)
                 else:
                     self.previous = window.candidates()
         elif t > width + WINDOW_LAG:
@@ -393,7 +399,26 @@ class TimingLoop:
         event = None
         if winner:
             self.accepted = (window.best, pos)
-        if winner and abs(dev) <= f["total_tol"]:
+        settle = self.settle
+        self.settle = 0
+        unchecked = self.unchecked
+        fits = not unchecked or abs(self._track_dev(self.ref_total, span)) <= f["total_tol"]
+        self.unchecked = 0
+        if winner and abs(dev) <= f["total_tol"] and not fits:
+            # A reference that no spacing has confirmed must fit the span as
+            # well. Otherwise it was a data pair, and the winner replaces it.
+            self._place(pos)
+            self.second = 0
+            self.unchecked = 1
+            self.ref_total = window.best
+        elif winner and abs(dev) <= f["total_tol"] and settle:
+            # The sync lies closer to a cross-window correction than the
+            # correction lag allows for, so its span says nothing of the rate.
+            self.miss = 0
+            self._place(pos)
+            self.flock = 1
+            self.second = 0
+        elif winner and abs(dev) <= f["total_tol"]:
             event = self._confirmed(t, pos, span, plock_now)
         elif flock_before:
             self.tsync = t - FRAME
@@ -405,12 +430,15 @@ class TimingLoop:
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1
+            self.unchecked = unchecked
             self.frames = min(self.frames + 1, FRAMES_MAX)
         elif winner:
             # A clear winner that fails dev over two frames becomes the
             # reference, which saves the frames of a new search window.
             self._place(pos)
             self.second = 0
+            self.unchecked = 1
+            self.ref_total = window.best
         else:
             self.refok = 0
         self._correction(event, pos)
@@ -604,6 +632,8 @@ class TimingLoop:
             self.bad = 0
         if not self.refok:
             self.second = 0
+            self.settle = 0
+            self.unchecked = 0
             self.last_span, self.frames = 0, 1
 
     def step(self, x, defect=0, marker=0, mask=0):

@@ -44,6 +44,9 @@ module ag_tr_chk #(
     input logic tr_slip,
     input logic tr_second,
     input logic tr_held,
+    input logic tr_settle,
+    input logic tr_unchecked,
+    input logic [TOTAL_W-1:0] tr_ref_total,
     input logic [2:0] tr_frac,
     input logic signed [TIME_W-1:0] tr_last_span,
     input logic [1:0] tr_frames,
@@ -510,6 +513,25 @@ module ag_tr_chk #(
       tr_confirm |-> track_dev >= -int'(regs_lock_cfg[23:20]) &&
       track_dev <= int'(regs_lock_cfg[23:20]));
 
+  // A reference that no spacing has confirmed fits the span of its sync.
+  int ref_dev;
+
+  assign ref_dev = int'(tr_ref_total) - 144 - ((int'(span) * 611) >>> (tr_second ? 17 : 16));
+
+  ap_confirm_needs_fitting_reference :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_confirm && tr_unchecked |-> ref_dev >= -int'(regs_lock_cfg[23:20]) &&
+      ref_dev <= int'(regs_lock_cfg[23:20]));
+
+  ap_misfit_reference_gives_no_lock :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && tr_unchecked && (ref_dev < -int'(regs_lock_cfg[23:20]) ||
+      ref_dev > int'(regs_lock_cfg[23:20])) |=> !tr_freq_lock && !tr_event_s4);
+
+  ap_unchecked_before_freq_lock :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_unchecked |-> tr_refok && !tr_freq_lock && !tr_settle);
+
   // Every tracking window that keeps held phase lock moves the gear on.
   ap_gear_follows_frames :
   assert property (@(posedge clk) disable iff (!active)
@@ -731,6 +753,29 @@ module ag_tr_chk #(
   ap_correction_in_open_window :
   assert property (@(posedge clk) disable iff (!active)
       tr_adj_wait != 0 |-> tr_refok && !tr_track_close && !tr_search_close);
+
+  // SETTLING AFTER A CROSS-WINDOW EVENT
+  ap_settle_from_cross_window_event :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      tr_settle
+  ) |-> $past(
+      sync_word && tr_search_close && cross_rule
+  ) && tr_event_s4);
+
+  ap_settle_window_places_only :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_confirm && tr_settle |=>
+      !tr_event_s4 && !tr_settle && tr_freq_lock && !tr_held && tr_phase_lock == $past(
+      tr_phase_lock
+  ) && tr_time == TIME_W'($past(
+      int'(tr_baged)
+  ) - FRAME + 32));
+
+  ap_settle_ends_at_close :
+  assert property (@(posedge clk) disable iff (!active) sync_word && tr_track_close |=> !tr_settle);
+
+  ap_settle_needs_reference :
+  assert property (@(posedge clk) disable iff (!active) tr_settle |-> tr_refok && tr_freq_lock);
 
   // SLIP STATE
   ap_bad_below_unlock_count :

@@ -367,9 +367,93 @@ def test_target_named_slip_case_a(case):
     assert relock - fall <= LOCK_BITS, "relock at bit %.0f, fall at bit %.0f" % (relock, fall)
 
 
+# WIPED FIRST SYNC
+# Variant A from a random point of the frame, with the first sync after the
+# enable wiped out by 30 bits at zero amplitude. Slips count from the first
+# word with phase lock set to the end of the run.
+WIPED_SEED = 1
+WIPED_RUNS = 40
+WIPED_BITS = 16000
+CORE_PERIOD_FS = 2_500_000
+
+
+DROPOUT_BIT = 14000  # 900 bits at 25% amplitude from here, counted from channel edge 0
+DROPOUT_BITS = 900
+
+
+def wiped_case(rate, seed, ppm, start, enable, dropout=False):
+    period = ch.bit_period_fs(rate * 1_000_000, ppm)
+    enable_bit = start + enable * CORE_PERIOD_FS / period
+    first_sync = (int(enable_bit) // FRAME_BITS + 1) * FRAME_BITS
+    case = {"name": "wiped_%d-seed%d-%s4" % (rate, seed, "plus" if ppm > 0 else "minus"),
+            "rate": rate, "seed": seed, "ppm": ppm, "start_bit": start, "enable": enable,
+            "defects": [ch.blank_burst(first_sync - 6, 30)], "deadline": LOCK_BITS,
+            "bits": WIPED_BITS}
+    if dropout:
+        case["defects"].append(ch.dropout(start + DROPOUT_BIT, DROPOUT_BITS))
+        case["bits"] = DROPOUT_BIT + 6000
+        case["name"] += "-dropout"
+    return case
+
+
+def wiped_cases():
+    draw = np.random.default_rng(WIPED_SEED)
+    result = []
+    for index in range(WIPED_RUNS):
+        start = int(draw.integers(0, FRAME_BITS))
+        enable = int(draw.integers(25, 51))
+        result.append(wiped_case(800, 30000 + index, -40000, start, enable))
+    return result
+
+
+def slips_from_lock(lock, position):
+    first = _first_set(lock)
+    assert first is not None, "phase lock never set"
+    return slips_after(position, 4 * first), float(position[4 * first])
+
+
+# Runs of the wiped-sync sweep that slipped under set flags. In the first
+# two the tracking window after a cross-window event far back took the
+# error of the reference correction for a frequency error of 0.2% to
+# 0.25%. In the next three a data pair was the reference of the first
+# search window, and a sync confirmed against it gave a false fine event.
+# The last two still slip (README, Known issues).
+NAMED_WIPED_A = [
+    wiped_case(800, 30019, -40000, 970, 31),
+    wiped_case(800, 30110, -40000, 283, 31),
+    wiped_case(800, 30176, -40000, 40, 25),
+    wiped_case(800, 30233, -40000, 1929, 49),
+    wiped_case(1200, 36026, -40000, 92, 27),
+    wiped_case(800, 33040, -40000, 1564, 43, dropout=True),
+    wiped_case(1550, 37116, -40000, 1435, 46),
+]
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", NAMED_WIPED_A, ids=lambda case: case["name"])
+def test_target_named_wiped_case_a(case):
+    lock, position = lock_trace_a(case)
+    slips, first = slips_from_lock(lock, position)
+    assert slips == 0, "%d slips after the first lock at bit %.0f" % (slips, first)
+    settled = _settled(lock, position[::4])
+    assert settled is not None and settled <= case["deadline"], "lock at %s bits" % settled
+
+
+@pytest.mark.target
+def test_target_wiped_first_sync_a():
+    slipped = []
+    for case in wiped_cases():
+        lock, position = lock_trace_a(case)
+        slips, first = slips_from_lock(lock, position)
+        if slips:
+            slipped.append("%s: %d slips from bit %.0f" % (case["name"], slips, first))
+    assert not slipped, "; ".join(slipped)
+
+
 def test_plan_of_the_cases():
     assert all(0 <= start_bit(seed, i) < FRAME_BITS for seed in SEED.values() for i in range(STARTS))
     assert pairs(0) == [-1, -2, -3] and pairs(1) == [1, 2, 3] and pairs(2) == [-1, 1, -2, 2, -3, 3]
     assert len(CASES_S) == 20 + 8 + 8 and len(CASES_A) == 20 + 12 + 8
     assert len(CASES_S_1600) == 20 and len(CASES_A_1550) == 20
     assert bench_start_point(1550, 40000) == (0, 17590) and bench_start_point(1200, -40000) == (-40000, 21845)
+    assert len(wiped_cases()) == WIPED_RUNS and wiped_cases()[19]["start_bit"] == 970
