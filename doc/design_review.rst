@@ -641,7 +641,7 @@ of them pass.
        it.
      - high
      - A reference that no spacing has confirmed (a search window winner,
-       the later of two syncs, a two-frame winner that failed ``dev``)
+       the later of two syncs, or a winner that replaced such a reference)
        must pass ``dev`` on the span of the sync that confirms it, or the
        winner replaces it. The rule is shared with variant S. Clearing
        phase lock on a missed sync before ``held`` also removed one of the

@@ -479,8 +479,6 @@ module ag_tr_sync (
         tr_second_next    = 1'b0;
         tr_last_span_next = {TIME_W{1'b0}};
         tr_frames_next    = FRAMES_ONE;
-        tr_unchecked_next = 1'b1;
-        tr_ref_total_next = tr_best;
       end else begin
         tr_refok_next = 1'b0;
       end

@@ -433,15 +433,17 @@ correction as for a tracking window. Then ``prev = 0``, and ``settle =
 
 The reference correction ``adj`` is a first-order estimate of the phase
 that the old rate gathers before the correction reaches the sampling, and
-it assumes the lag of variant S. A candidate of the cross-window rule can
-lie up to a frame back, so the next sync can follow the correction within
-a small part of a frame. The error of ``adj`` then reaches about 35 eighths
-at 0.8 Gbit/s in variant A (2nd order term and shorter lag), and the span
-of that sync holds little else. Taken as the growth of one frame it left
-the loop 0.2% to 0.25% off, and phase lock passed it while the sampling
-slipped bits. The first tracking window after a cross-window fine event
-therefore only places the reference (sync timing, step 2), and the span of
-the following frame measures the corrected rate.
+it assumes the loop lag of variant S. A candidate of the cross-window rule
+can lie up to a frame back, so the next sync can follow the correction
+within a small part of a frame, and its span then holds little but the
+error of ``adj``. That error grows with the distance of the candidate and
+reaches about 35 eighths at 0.8 Gbit/s in variant A, where the
+second-order term of a 4% step and the shorter loop lag add up. Taken as
+the growth of one frame it left the loop 0.2% to 0.25% off, and a score
+block set phase lock while the sampling slipped bits. The first tracking
+window after a cross-window fine event therefore only places the
+reference (sync timing, step 2), and the span of the frame after it
+measures the corrected rate.
 
 A search window that closes without a reference sets ``prev = 1`` and
 stores its own candidates, so the rule always looks one window back. A
@@ -631,9 +633,9 @@ tracking window.
      second frame, ``tsync = t - 15456``, ``second = 1``, ``frames =
      min(frames + 1, 3)``, and ``unchecked`` keeps its value.
    - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
-     ``dev``: the winner becomes the reference, placed as above,
-     ``second = 0``, ``unchecked = 1`` and ``ref_total = best``, so a
-     one-frame window follows.
+     ``dev``: the winner becomes the reference, placed as above, and
+     ``second = 0``, so a one-frame window follows. Its total has already
+     failed ``dev``, so it is not checked again.
    - Not confirmed, ``F = 0``, ``second = 1``, without a winner: the
      reference is dropped, ``refok = 0``.
 

@@ -437,8 +437,6 @@ class TimingLoop:
             # reference, which saves the frames of a new search window.
             self._place(pos)
             self.second = 0
-            self.unchecked = 1
-            self.ref_total = window.best
         else:
             self.refok = 0
         self._correction(event, pos)

@@ -438,6 +438,63 @@ def test_cross_window_confirms_the_sync_one_frame_after_the_last_window():
     assert (loop.adj, loop.adj_wait) == (((-594 * (3518 + 604)) * 1085) >> 24, 3)
 
 
+def test_tracking_window_after_a_cross_window_event_only_places_the_reference():
+    loop = TimingLoop()
+    _lost_window(loop)
+    assert _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)]) == -594
+    assert loop.settle == 1
+    _advance(loop, 3)
+
+    # A span of 40 is the error of adj here, not a frequency error
+    _advance(loop, (15456 - 3518 - 3 * 32) // 32)
+    pos = loop.tsync + 32 - 40
+    assert _sync(loop, (144, pos)) is None
+    assert (loop.settle, loop.flock, loop.second, loop.miss) == (0, 1, 0, 0)
+    assert loop.tsync == pos - 15456 and (loop.last_span, loop.frames) == (0, 1)
+
+    # The frame after it measures the rate again
+    _advance(loop, 482)
+    assert _sync(loop, (144, loop.tsync + 32 - 40)) == 40
+
+
+def test_settle_keeps_phase_lock_without_a_strike():
+    loop = TimingLoop()
+    _lost_window(loop)
+    _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)])
+    _advance(loop, 3 + (15456 - 3518 - 3 * 32) // 32)
+    assert _sync(loop, (144, loop.tsync + 32 - 40), plock=1) is None
+    assert (loop.plock, loop.held, loop.strike, loop.settle) == (1, 0, 0, 0)
+
+
+def test_unconfirmed_reference_must_fit_the_span():
+    # A search window winner of 144 and a winner of 153 at a span of 1000:
+    # dev = 153 - 144 - 9 = 0, but the reference gives 144 - 144 - 9
+    loop = _referenced()
+    assert (loop.unchecked, loop.ref_total) == (1, 144)
+    _advance(loop, 482 + 31)
+    pos = loop.tsync + 32 - 1000
+    assert _sync(loop, (153, pos)) is None
+    assert (loop.refok, loop.flock, loop.second) == (1, 0, 0)
+    assert loop.tsync == pos - 15456 and (loop.unchecked, loop.ref_total) == (1, 153)
+
+    # A reference of 152 fits the same span, and the sync confirms
+    fitting = _referenced()
+    fitting.ref_total = 152
+    _advance(fitting, 482 + 31)
+    assert _sync(fitting, (153, fitting.tsync + 32 - 1000)) == 1000 and fitting.flock == 1
+    assert fitting.unchecked == 0
+
+
+def test_unchecked_reference_runs_on_to_the_second_window():
+    loop = _referenced()
+    _advance(loop, 482)
+    _sync(loop, (160, 100))
+    assert (loop.second, loop.unchecked) == (1, 1)
+    _advance(loop, 482 + 20)
+    # span 496 over two frames fits a reference of 144 and a winner of 146
+    assert _sync(loop, (146, 244)) == 248 and loop.unchecked == 0
+
+
 @pytest.mark.parametrize("gap, taken", [(15456 - 1024, 1), (15456 + 1024, 1), (15456 - 1025, 0),
                                         (15456 + 1025, 0)])
 def test_cross_window_gap_limits(gap, taken):
