@@ -72,6 +72,7 @@ module ag_tr_sync (
   localparam [RATE_W-1:0] RATE_WORD = 26'd19552;  // 32 * 611
   localparam [LAGGED_W-1:0] CORRECTION_LAG = 27'd604;  // fine event to the sampling, eighths
   localparam [LAGGED_W-1:0] EVENT_SCALE = 27'd1085;  // 2^24 / 15456, rounded
+  localparam [DIST_W-1:0] SETTLE_DIST = 15'd7728;  // half a frame
   localparam [WAIT_W-1:0] ADJ_WAIT = 2'd3;
   localparam [WAIT_W-1:0] ADJ_DUE = 2'd2;
   localparam [COUNT_W-1:0] COUNT_MAX = 4'd15;
@@ -387,7 +388,7 @@ module ag_tr_sync (
         if (tr_cross) begin
           tr_flock_next  = 1'b1;
           tr_miss_next   = {COUNT_W{1'b0}};
-          tr_settle_next = tr_event;
+          tr_settle_next = tr_event && (tr_cross_dist > SETTLE_DIST);
         end
       end
     end else if (tr_replace) begin

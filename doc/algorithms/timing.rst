@@ -429,7 +429,8 @@ timing apply with that ``span`` and the candidate as the winner. So
 ``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
 ``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
 correction as for a tracking window. Then ``prev = 0``, and ``settle =
-1`` when the fine event occurred.
+1`` when the fine event occurred and the candidate lies more than half a
+frame back (*c* > 7728).
 
 The reference correction ``adj`` is a first-order estimate of the phase
 that the old rate gathers before the correction reaches the sampling, and
@@ -441,9 +442,13 @@ reaches about 35 eighths at 0.8 Gbit/s in variant A, where the
 second-order term of a 4% step and the shorter loop lag add up. Taken as
 the growth of one frame it left the loop 0.2% to 0.25% off, and a score
 block set phase lock while the sampling slipped bits. The first tracking
-window after a cross-window fine event therefore only places the
-reference (sync timing, step 2), and the span of the frame after it
-measures the corrected rate.
+window after a cross-window fine event from more than half a frame back
+therefore only places the reference (sync timing, step 2), and the span
+of the frame after it measures the corrected rate. From a nearer
+candidate the next span holds more than half a frame at the corrected
+rate, and a residual error is still corrected there. Variant S channel
+seed 7105 at 1.6 Gbit/s and +4% needs that, because its candidate lies
+one run off the sync and leaves 61 eighths to correct.
 
 A search window that closes without a reference sets ``prev = 1`` and
 stores its own candidates, so the rule always looks one window back. A

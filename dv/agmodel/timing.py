@@ -17,6 +17,7 @@ ADJ_WAIT = 3  # words from a fine event to its reference correction
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
 EVENT_LIMIT = 1024  # fine event error saturates here, eighths per frame
 FRAMES_MAX = 3
+SETTLE_DIST = FRAME // 2  # a cross-window candidate further back settles the next window
 RATE_SCALE = 611  # 2^16 * 144 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
@@ -353,7 +354,7 @@ class TimingLoop:
                     self.refok = 1
                     event = self._confirmed(pos + span, pos, span, 0)
                     self._correction(event, pos)
-                    self.settle = int(event is not None)
+                    self.settle = int(event is not None and pos > SETTLE_DIST)
                 else:
                     self.previous = window.candidates()
         elif t > width + WINDOW_LAG:

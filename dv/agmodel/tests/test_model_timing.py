@@ -438,15 +438,20 @@ def test_cross_window_confirms_the_sync_one_frame_after_the_last_window():
     assert (loop.adj, loop.adj_wait) == (((-594 * (3518 + 604)) * 1085) >> 24, 3)
 
 
-def test_tracking_window_after_a_cross_window_event_only_places_the_reference():
-    loop = TimingLoop()
-    _lost_window(loop)
-    assert _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)]) == -594
+def _far_cross_window(loop):
+    """A cross-window event on a sync 9032 eighths back, more than half a
+    frame, with the spacing of the lost window above."""
+    _lost_window(loop, sync_dist=7478)
+    assert _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 9000), 1)]) == -594
     assert loop.settle == 1
-    _advance(loop, 3)
+    _advance(loop, 3 + (15456 - 9032 - 3 * 32) // 32)
+
+
+def test_tracking_window_after_a_far_cross_window_event_only_places_the_reference():
+    loop = TimingLoop()
+    _far_cross_window(loop)
 
     # A span of 40 is the error of adj here, not a frequency error
-    _advance(loop, (15456 - 3518 - 3 * 32) // 32)
     pos = loop.tsync + 32 - 40
     assert _sync(loop, (144, pos)) is None
     assert (loop.settle, loop.flock, loop.second, loop.miss) == (0, 1, 0, 0)
@@ -457,11 +462,16 @@ def test_tracking_window_after_a_cross_window_event_only_places_the_reference():
     assert _sync(loop, (144, loop.tsync + 32 - 40)) == 40
 
 
-def test_settle_keeps_phase_lock_without_a_strike():
+def test_near_cross_window_event_does_not_settle():
     loop = TimingLoop()
     _lost_window(loop)
-    _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)])
-    _advance(loop, 3 + (15456 - 3518 - 3 * 32) // 32)
+    assert _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)]) == -594
+    assert loop.settle == 0
+
+
+def test_settle_keeps_phase_lock_without_a_strike():
+    loop = TimingLoop()
+    _far_cross_window(loop)
     assert _sync(loop, (144, loop.tsync + 32 - 40), plock=1) is None
     assert (loop.plock, loop.held, loop.strike, loop.settle) == (1, 0, 0, 0)
 
