@@ -623,13 +623,15 @@ of them pass.
        lock rose on the score and six bits slipped under it. Seed 30019
        did the same with 13 slips.
      - high
-     - After a fine event of the cross-window rule on a candidate more
-       than half a frame back, the next tracking window only places the
-       reference (``settle``), and the span of the frame after it measures
-       the corrected rate. From a nearer candidate the next span is still
-       taken, because variant S channel seed 7105 at 1.6 Gbit/s +4% needs
-       the correction there and locked 2,444 bits later without it. The
-       rule is shared with variant S.
+     - After a fine event of the cross-window rule the next tracking
+       window only places the reference (``settle``), and the span of the
+       frame after it measures the corrected rate. Variant S settles only
+       after a candidate more than half a frame back, because channel
+       seed 7105 at 1.6 Gbit/s +4% needs the correction of the next span
+       and locked 2,444 bits later without it. Variant A settles after
+       every cross-window event, because its shorter loop lag makes
+       ``adj`` overshoot from any distance (seeds 30146 and 30242 slipped
+       with the half-frame limit).
      - the named model cases ``wiped_800-seed30019-minus4`` and
        ``wiped_800-seed30110-minus4``, ``test_target_wiped_first_sync_a``,
        ``ap_settle_window_places_only``, ``test-model-targets``

@@ -290,7 +290,9 @@ module ag_tr (
   wire [SPAN_W-1:0] tr_event_err_s4;
   wire              tr_freq_lost_s4;
 
-  ag_tr_sync u_sync (
+  ag_tr_sync #(
+      .VARIANT(VARIANT)
+  ) u_sync (
       .clk                (clk),
       .rst_n              (rst_n),
       .regs_enable        (regs_enable),

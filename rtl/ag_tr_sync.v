@@ -45,6 +45,8 @@ module ag_tr_sync (
 
   `include "ag_defs.vh"
 
+  parameter integer VARIANT = AG_VARIANT_S;
+
   localparam integer TOTAL_W = AG_TR_TOTAL_W;
   localparam integer TIME_W = 16;  // signed sync timer, eighths
   localparam integer SPAN_W = 12;  // fine event error, -1024 to 1024
@@ -386,9 +388,11 @@ module ag_tr_sync (
         tr_ref_total_next = tr_winner ? tr_best : tr_later_total;
         // A sync one frame after a candidate of the last window confirms at once.
         if (tr_cross) begin
-          tr_flock_next  = 1'b1;
-          tr_miss_next   = {COUNT_W{1'b0}};
-          tr_settle_next = tr_event && (tr_cross_dist > SETTLE_DIST);
+          tr_flock_next = 1'b1;
+          tr_miss_next = {COUNT_W{1'b0}};
+          // Variant A settles from any distance, because its correction
+          // reaches the sampling sooner than adj allows for.
+          tr_settle_next = tr_event && ((VARIANT == AG_VARIANT_A) || (tr_cross_dist > SETTLE_DIST));
         end
       end
     end else if (tr_replace) begin

@@ -289,6 +289,12 @@ The fine event steps become:
 A relative frequency change of ``q0·2^-18`` is a relative step change of
 ``-q0·2^-18`` exactly, so the second-order term of variant S is not used.
 
+The reference correction ``adj`` of the timing notes keeps the lag of
+variant S (604 eighths), while the step reaches the NCO sooner. After a
+fine event of the cross-window rule the next tracking window therefore
+only places the reference from any candidate distance (timing notes,
+section "Cross-window rule").
+
 - For a word with ``def(n)`` set, ``P`` and ``G`` are zero and ``I`` holds,
   so the spacing is the step with the carried fraction.
 - ``tr_clamp_min`` is high for the cycle after a loop step with

@@ -430,11 +430,15 @@ timing apply with that ``span`` and the candidate as the winner. So
 ``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
 correction as for a tracking window. Then ``prev = 0``, and ``settle =
 1`` when the fine event occurred and the candidate lies more than half a
-frame back (*c* > 7728).
+frame back (*c* > 7728). In variant A ``settle = 1`` follows every fine
+event of this rule.
 
 The reference correction ``adj`` is a first-order estimate of the phase
 that the old rate gathers before the correction reaches the sampling, and
-it assumes the loop lag of variant S. A candidate of the cross-window rule
+it assumes the loop lag of variant S. In variant A the correction reaches
+the NCO after 13 cycles plus the three event steps, about 300 eighths at
+0.8 Gbit/s and 500 at 1.55 Gbit/s, so ``adj`` there overshoots by up to
+2% of the error from any distance. A candidate of the cross-window rule
 can lie up to a frame back, so the next sync can follow the correction
 within a small part of a frame, and its span then holds little but the
 error of ``adj``. That error grows with the distance of the candidate and
@@ -444,11 +448,15 @@ the growth of one frame it left the loop 0.2% to 0.25% off, and a score
 block set phase lock while the sampling slipped bits. The first tracking
 window after a cross-window fine event from more than half a frame back
 therefore only places the reference (sync timing, step 2), and the span
-of the frame after it measures the corrected rate. From a nearer
-candidate the next span holds more than half a frame at the corrected
-rate, and a residual error is still corrected there. Variant S channel
-seed 7105 at 1.6 Gbit/s and +4% needs that, because its candidate lies
-one run off the sync and leaves 61 eighths to correct.
+of the frame after it measures the corrected rate. In variant S a nearer
+candidate leaves more than half a frame at the corrected rate in the next
+span and little error in ``adj``, so a residual error is still corrected
+there. Channel seed 7105 at 1.6 Gbit/s and +4% needs that, because its
+candidate lies one run off the sync and leaves 61 eighths to correct. In
+variant A the overshoot of ``adj`` added to such a residual and made
+corrections of -86 and -206 eighths that left the loop slipping (seeds
+30146 and 30242 of the wiped-sync sweep below), so variant A settles
+after every cross-window event and corrects the residual one frame later.
 
 A search window that closes without a reference sets ``prev = 1`` and
 stores its own candidates, so the rule always looks one window back. A
@@ -571,12 +579,12 @@ tracking window.
 
       dev = best - 144 - ((span * 611) >> (16 + second))
 
-   the winner *spaces* when it is accepted and ``|dev| <= TOTAL_TOL``.
+   the winner *passes* when it is accepted and ``|dev| <= TOTAL_TOL``.
    With ``unchecked = 1`` the reference must fit the span too, with
    ``ref_dev = ref_total - 144 - ((span * 611) >> (16 + second))`` and
    ``|ref_dev| <= TOTAL_TOL``. The sync is *confirmed* when the winner
-   spaces and the reference fits. In the two-frame window (``second = 1``, which occurs only
-   while ``flock = 0``) the margin is dropped from the acceptance, so the
+   passes and the reference fits. In the two-frame window (``second =
+   1``, which occurs only while ``flock = 0``) the margin is dropped from the acceptance, so the
    winner needs ``wdef = 0``, ``btie = 0``, ``bnext = 0`` and ``bwide =
    1`` only. The
    one-frame window needs the margin before frequency lock as after it.
@@ -601,7 +609,7 @@ tracking window.
    Every close sets ``settle = 0`` and ``unchecked = 0`` after the rules
    below, except where a rule sets them.
 
-   - The winner spaces but the reference does not fit: the winner becomes
+   - The winner passes but the reference does not fit: the winner becomes
      the reference, placed as below, with ``second = 0``, ``unchecked =
      1`` and ``ref_total = best``. Nothing else changes.
    - Confirmed with ``settle = 1``: ``miss = 0``, the reference is placed,
@@ -1706,6 +1714,83 @@ good sync, while the loop runs at the halved acquisition gains of design
 review R50. The refusal leaves these six runs as they were, and so did
 clearing phase lock on a wide span before ``held``, with or without a fine
 event.
+
+We then swept variant A from random start points in the frame
+(``start_fs`` uniform over one frame) with CTRL.ENABLE at a random edge
+from 25 to 50, NCO_INIT at the nominal step of the rate and 16,000 bits
+per run. In the wiped sets the first sync after the enable is wiped out
+(30 bits at zero amplitude over the sync). In the dropout set 900 bits at
+25% amplitude follow from bit 14,000 as well, and the runs last 20,000
+bits. A slip counts from the first word with phase lock set, and lock is
+counted from channel edge 0. The rules before are those without
+``settle`` and the reference check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Runs
+     - Late, before
+     - Slipping, before
+     - Late, now
+     - Slipping, now
+   * - Wiped, 0.8 Gbit/s -4%
+     - 120
+     - 20
+     - 2
+     - 18
+     - 0
+   * - Wiped, 1.2 Gbit/s ±4%
+     - 60
+     - 12
+     - 1
+     - 11
+     - 0
+   * - Wiped, 1.55 Gbit/s -4%
+     - 60
+     - 15
+     - 0
+     - 15
+     - 0
+   * - Wiped with the dropout, 0.8 Gbit/s -4%
+     - 30
+     - 6
+     - 1
+     - 6
+     - 0
+   * - Not wiped, ±4%, at each of 0.8, 1.2 and 1.55 Gbit/s
+     - 60 each
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Extreme asymmetry, 1.2 Gbit/s ±4%
+     - 60
+     - 0
+     - 0
+     - 0
+     - 0
+
+The wiped runs are late because the lost sync costs at least a frame, and
+a first search window that takes a data pair in its place costs one or two
+more. The slips had two causes, a tracking window that read the error of
+``adj`` as a frequency error after a cross-window event (design review
+R52) and a data pair taken as the reference by a search window without
+its sync (R53). Wiped and dropout sets three times as large, run with
+``settle`` alone, slipped in 8 of 810 runs, every one of them after a
+data pair had been taken for a sync. The reference check leaves two of
+them, on pairs that pass it by chance (README, Known issues), and moved
+none of a random sample of 150 runs from all the sets past 8,000 bits.
+The slips reported against the rules before at 1.55 Gbit/s without a
+wiped sync and with the extreme asymmetry were not found again, in 60
+runs of each with the rules before and 180 with ``settle`` alone.
+
+In variant S the same model runs from random start points gave 10 late
+runs and no slip in 60 wiped runs at 0.8 Gbit/s -4%, before and after.
+In 40 wiped runs at 1.2 Gbit/s ±4% the late runs went from 6 to 7 (one
+on time, two late by a frame), and seed 42000 at -4% slips under the flags
+in both, after a data pair that fits the check. In 40 runs at 1.6 Gbit/s
+±4% without a wipe, seed 41017 at +4% is late and slips in both.
 
 Timing error
 ~~~~~~~~~~~~

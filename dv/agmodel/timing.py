@@ -208,6 +208,7 @@ class TimingLoop:
     """
 
     LOCKED_ACQ_STEP = 1  # acquisition shifts added in phase lock
+    SETTLE_ANY = 0  # a cross-window event settles the next window from any distance
 
     def __init__(
         self,
@@ -354,7 +355,7 @@ class TimingLoop:
                     self.refok = 1
                     event = self._confirmed(pos + span, pos, span, 0)
                     self._correction(event, pos)
-                    self.settle = int(event is not None and pos > SETTLE_DIST)
+                    self.settle = int(event is not None and (pos > SETTLE_DIST or self.SETTLE_ANY))
                 else:
                     self.previous = window.candidates()
         elif t > width + WINDOW_LAG:
@@ -784,6 +785,7 @@ class NcoLoop(TimingLoop):
     """
 
     LOCKED_ACQ_STEP = 0  # halving raises the RMS timing error at 0.8 Gbit/s
+    SETTLE_ANY = 1  # the NCO takes a correction sooner than adj allows for
 
     def __init__(
         self,

@@ -759,12 +759,13 @@ module ag_tr_chk #(
   assert property (@(posedge clk) disable iff (!active) $rose(
       tr_settle
   ) |-> $past(
-      sync_word && tr_search_close && cross_rule && cross_at > FRAME / 2
+      sync_word && tr_search_close && cross_rule && (VARIANT == AG_VARIANT_A || cross_at > FRAME / 2)
   ) && tr_event_s4);
 
   ap_cross_window_event_settles_far_back :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_search_close && cross_rule && cross_at > FRAME / 2 |=> tr_settle == tr_event_s4);
+      sync_word && tr_search_close && cross_rule && (VARIANT == AG_VARIANT_A || cross_at > FRAME / 2)
+      |=> tr_settle == tr_event_s4);
 
   ap_settle_window_places_only :
   assert property (@(posedge clk) disable iff (!active)

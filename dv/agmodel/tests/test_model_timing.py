@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.cond import pack_adc
 from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
-from agmodel.timing import PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
+from agmodel.timing import NcoLoop, PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -462,11 +462,11 @@ def test_tracking_window_after_a_far_cross_window_event_only_places_the_referenc
     assert _sync(loop, (144, loop.tsync + 32 - 40)) == 40
 
 
-def test_near_cross_window_event_does_not_settle():
-    loop = TimingLoop()
-    _lost_window(loop)
-    assert _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)]) == -594
-    assert loop.settle == 0
+def test_near_cross_window_event_settles_in_variant_a_only():
+    for loop, settle in ((TimingLoop(), 0), (NcoLoop(), 1)):
+        _lost_window(loop)
+        assert _close_search(loop, [(_runs(64, 80, 12905), 1), (_runs(75, 67, 3486), 1)]) == -594
+        assert loop.settle == settle
 
 
 def test_settle_keeps_phase_lock_without_a_strike():

@@ -125,7 +125,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Lock from -4% and +4% within 8,000 channel bits at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same, variant A in the bit-exact model, from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits | every run | 60 of 60 at each of 0.8, 1.2 and 1.55 Gbit/s, and 60 of 60 at 1.2 Gbit/s with the extreme asymmetry, no slip under set flags | model sweep outside CI (timing notes, Sweep outside the test lists) |
-| The same with the first sync after the enable wiped out (30 bits at zero amplitude), variant A in the model, -4% | every run | 102 of 120 at 0.8 Gbit/s (NCO_INIT 0x8000), 49 of 60 at 1.2 and 45 of 60 at 1.55 Gbit/s (known issues); no slip under set flags in these 240 runs | `test-model-targets` (40 runs at 0.8 Gbit/s, slips counted from phase lock), model sweep outside CI |
+| The same with the first sync after the enable wiped out (30 bits at zero amplitude), variant A in the model | every run | 102 of 120 at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 49 of 60 at 1.2 Gbit/s ±4% and 45 of 60 at 1.55 Gbit/s -4% (known issues); no slip under set flags in these 240 runs | `test-model-targets` (40 runs at 0.8 Gbit/s, slips counted from phase lock), model sweep outside CI |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
 | The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
 | The same with extreme asymmetry, and after a 2,000-bit blank | every run | every run in both variants, though in S the first lock of seed 1903 at +4%, before the blank, comes at bit 9,755 (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
@@ -160,7 +160,7 @@ the build, and the test runner reads this list.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
 - Variant S can slip bits while both lock flags are set, outside the test lists. A sweep of the bit-exact model at 0.8 and 1.2 Gbit/s (channel seeds 500 to 539, ±4%, every enable edge from 25 to 50, 16,000 bits, 4,160 runs) found 12 such runs, and 70 runs that lock after 8,000 bits. Variant A (2,000 runs, seeds 500 to 519, edges 34 to 58, channels that start with a sync) had no slip there and 4 late runs. The refusal of a window maximum marked by `bnext` (design review R51) removes six of the slipping runs and brings 58 of the 79 slipping or late runs within 8,000 bits. Six runs still slip under set flags, between phase lock and the second good sync, at the halved acquisition gains of R50: seeds 516, 519, 521 and 539 at 0.8 Gbit/s -4% (edges 29, 27, 37, 42) and seeds 521 and 528 at 1.2 Gbit/s +4% (edges 34, 35). This is data passed as good. In four of the six the fine event leaves the integrator 6 to 11 codes off and the halved gains let the phase drift to a bit edge; in seeds 516 and 539 phase lock is raised while the phase already sits at a bit edge. A model change that runs the full acquisition gains in that interval with the word error clipped to ±2 removed the slips of the four and changed no other of 391 model runs, but it is not in this release, because its RTL and testbench runs were not done. The sweep ran on the model only, and with the present rules only on the 79 slipping or late runs and a random sample of 420 runs (timing notes, Sweep outside the test lists).
 - Variant A can still slip bits while both lock flags are set after a false frequency lock when the first sync after the enable is lost. In the model, seed 33040 at 0.8 Gbit/s -4% with that sync wiped out and 900 bits at 25% amplitude from bit 14,000 (`wiped_800-seed33040-minus4-dropout`) gets a cross-window confirmation on candidates that are not both syncs, with a fine event of -377 eighths where the channel needs about +644, and phase lock stands over 67 slips until three missed syncs clear frequency lock. Seed 37116 at 1.55 Gbit/s -4% (`wiped_1550-seed37116-minus4`) takes a data pair as the reference that fits the span of the next sync to 7.7 eighths, within TOTAL_TOL, and 47 bits slip under the flags before the strike rule clears phase lock. This is data passed as good. Design review R52 and R53 remove every other slip under set flags that the model sweeps found (timing notes, Sweep outside the test lists), but a data pair can still pass both checks by chance. The same happens in variant S: seed 42000 at 1.2 Gbit/s -4% with the first sync wiped out slips 395 bits under the flags in the model, with and without R53.
-- With the first sync after the enable wiped out, variant A misses the 8,000-bit lock in 18 of 120 model runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 11 of 60 at 1.2 Gbit/s -4% (one not locked at 16,000 bits) and 15 of 60 at 1.55 Gbit/s -4%, from random start points with enable at edges 25 to 50. The lost sync costs at least a frame, and a first search window that accepts a data pair in its place costs one or two more. The named case `wiped_800-seed30110-minus4` locks at bit 10,567 without a slip. Without a wiped sync every model run from random start points locked within 8,000 bits (60 of 60 at each rate), but those figures are from the model, not the testbench.
+- With the first sync after the enable wiped out, variant A misses the 8,000-bit lock in 18 of 120 model runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 11 of 60 at 1.2 Gbit/s ±4% (one not locked at 16,000 bits) and 15 of 60 at 1.55 Gbit/s -4%, from random start points with enable at edges 25 to 50. The lost sync costs at least a frame, and a first search window that accepts a data pair in its place costs one or two more. The named case `wiped_800-seed30110-minus4` locks at bit 10,567 without a slip. Without a wiped sync every model run from random start points locked within 8,000 bits (60 of 60 at each rate), but those figures are from the model, not the testbench.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
