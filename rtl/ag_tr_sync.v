@@ -254,7 +254,7 @@ module ag_tr_sync (
   wire signed [ DEV_W-1:0] tr_ref_dev;
   wire signed [ DEV_W-1:0] tr_total_tol;
   wire        [TIME_W-1:0] tr_span_mag;
-  wire                     tr_spaced;
+  wire                     tr_winner_fits;
   wire                     tr_ref_fits;
   wire                     tr_replace;
   wire                     tr_confirm;
@@ -270,15 +270,15 @@ module ag_tr_sync (
   assign tr_ref_dev = $signed({2'b00, tr_ref_total_q}) - SYNC_TOTAL - tr_span_rate;
   assign tr_total_tol = $signed({{(DEV_W - COUNT_W) {1'b0}}, tr_cfg_total_tol});
   assign tr_span_mag = tr_span[TIME_W-1] ? -tr_span : tr_span;
-  assign tr_spaced = tr_track_close && tr_track_winner && (tr_dev <= tr_total_tol) &&
+  assign tr_winner_fits = tr_track_close && tr_track_winner && (tr_dev <= tr_total_tol) &&
       (tr_dev >= -tr_total_tol);
 
   // A reference that no spacing has confirmed must fit the span too, or it
   // was a data pair and the winner takes its place.
   assign tr_ref_fits = !tr_unchecked_q || ((tr_ref_dev <= tr_total_tol) &&
       (tr_ref_dev >= -tr_total_tol));
-  assign tr_confirm = tr_spaced && tr_ref_fits;
-  assign tr_replace = tr_spaced && !tr_ref_fits;
+  assign tr_confirm = tr_winner_fits && tr_ref_fits;
+  assign tr_replace = tr_winner_fits && !tr_ref_fits;
   assign tr_track_miss = tr_track_close && !tr_confirm;
   assign tr_search_confirm = tr_search_close && tr_cross;
 
