@@ -155,7 +155,7 @@ the build, and the test runner reads this list.
 
 - `test-lock_1200` Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given.
 - The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
-- `test-model-targets` 4 of 209 cases miss: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test, and the named variant A cases `wiped_800-seed30110-minus4`, `wiped_800-seed33040-minus4-dropout` and `wiped_1550-seed37116-minus4`, for the causes given in the variant A items below.
+- `test-model-targets` 4 of 208 cases miss: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test, and the named variant A cases `wiped_800-seed30110-minus4`, `wiped_800-seed33040-minus4-dropout` and `wiped_1550-seed37116-minus4`, for the causes given in the variant A items below.
 - Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
 - Variant S can slip bits while both lock flags are set, outside the test lists. A sweep of the bit-exact model at 0.8 and 1.2 Gbit/s (channel seeds 500 to 539, ±4%, every enable edge from 25 to 50, 16,000 bits, 4,160 runs) found 12 such runs, and 70 runs that lock after 8,000 bits. Variant A (2,000 runs, seeds 500 to 519, edges 34 to 58, channels that start with a sync) had no slip there and 4 late runs. The refusal of a window maximum marked by `bnext` (design review R51) removes six of the slipping runs and brings 58 of the 79 slipping or late runs within 8,000 bits. Six runs still slip under set flags, between phase lock and the second good sync, at the halved acquisition gains of R50: seeds 516, 519, 521 and 539 at 0.8 Gbit/s -4% (edges 29, 27, 37, 42) and seeds 521 and 528 at 1.2 Gbit/s +4% (edges 34, 35). This is data passed as good. In four of the six the fine event leaves the integrator 6 to 11 codes off and the halved gains let the phase drift to a bit edge; in seeds 516 and 539 phase lock is raised while the phase already sits at a bit edge. A model change that runs the full acquisition gains in that interval with the word error clipped to ±2 removed the slips of the four and changed no other of 391 model runs, but it is not in this release, because its RTL and testbench runs were not done. The sweep ran on the model only, and with the present rules only on the 79 slipping or late runs and a random sample of 420 runs (timing notes, Sweep outside the test lists).
