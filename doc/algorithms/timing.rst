@@ -436,9 +436,10 @@ event of this rule.
 The reference correction ``adj`` is a first-order estimate of the phase
 that the old rate gathers before the correction reaches the sampling, and
 it assumes the loop lag of variant S. In variant A the correction reaches
-the NCO after 13 cycles plus the three event steps, about 300 eighths at
-0.8 Gbit/s and 500 at 1.55 Gbit/s, so ``adj`` there overshoots by up to
-2% of the error from any distance. A candidate of the cross-window rule
+the sampling after the three event steps and the 13 cycles of the loop
+delay, which we count as some 300 eighths at 0.8 Gbit/s and 500 at 1.55
+Gbit/s, so ``adj`` there overshoots by up to 2% of the error from any
+distance. A candidate of the cross-window rule
 can lie up to a frame back, so the next sync can follow the correction
 within a small part of a frame, and its span then holds little but the
 error of ``adj``. That error grows with the distance of the candidate and
@@ -453,10 +454,11 @@ candidate leaves more than half a frame at the corrected rate in the next
 span and little error in ``adj``, so a residual error is still corrected
 there. Channel seed 7105 at 1.6 Gbit/s and +4% needs that, because its
 candidate lies one run off the sync and leaves 61 eighths to correct. In
-variant A the overshoot of ``adj`` added to such a residual and made
-corrections of -86 and -206 eighths that left the loop slipping (seeds
-30146 and 30242 of the wiped-sync sweep below), so variant A settles
-after every cross-window event and corrects the residual one frame later.
+variant A the next span holds the overshoot of ``adj`` as well, and
+corrections of -86 and -206 eighths on residuals near 70 and 198 left the
+loop slipping (seeds 30146 and 30242 of the wiped-sync sweep below), so
+variant A settles after every cross-window event and corrects the
+residual one frame later.
 
 A search window that closes without a reference sets ``prev = 1`` and
 stores its own candidates, so the rule always looks one window back. A
