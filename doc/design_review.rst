@@ -638,9 +638,10 @@ of them pass.
    * - R53
      - Variant A, wiped first sync, seeds 30176 and 30233 at 0.8 Gbit/s
        -4% and 36026 at 1.2 Gbit/s -4%. The first search window had no
-       sync and accepted a data pair (131 to 139 eighths) as the
-       reference. A sync in a later tracking window passed ``dev`` on the
-       span to that pair, and the fine event left the loop 1% to 4% off.
+       sync and accepted a data pair as the reference (131 and 136
+       eighths in the first two). A sync in a later tracking window passed
+       ``dev`` on the span to that pair, and frequency lock was set with
+       the loop 1% to 4% off.
        A score block passed on the slipping loop, and phase lock stood
        over 42 to 234 slips until a strike or three missed syncs cleared
        it.
