@@ -375,8 +375,6 @@ WIPED_SEED = 1
 WIPED_RUNS = 40
 WIPED_BITS = 16000
 CORE_PERIOD_FS = 2_500_000
-
-
 DROPOUT_BIT = 14000  # 900 bits at 25% amplitude from here, counted from channel edge 0
 DROPOUT_BITS = 900
 
@@ -417,7 +415,7 @@ def slips_from_lock(lock, position):
 # error of the reference correction for a frequency error of 0.2% to
 # 0.25%. In the next three a data pair was the reference of the first
 # search window, and a sync confirmed against it gave a false fine event.
-# The last two still slip (README, Known issues).
+# Seed 30110 locks late and the last two still slip (README, Known issues).
 NAMED_WIPED_A = [
     wiped_case(800, 30019, -40000, 970, 31),
     wiped_case(800, 30110, -40000, 283, 31),
