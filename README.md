@@ -134,8 +134,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.22% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +633 ps, in the loop filter of `ag_tr` (last step of a fine-event correction into the integrator), measured before the lock detector change of design review R52 and R53 and not run again; A +624 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +769 ps; ACS loop +1,106 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
-| Cells | none set | 140,515 in variant S (`ag_eq` 64,335, `ag_vit` 23,422, `ag_tr` 21,187, `ag_lvl` 13,678, `ag_regs` 13,219, `ag_cond` 4,163) and 152,834 in variant A (`ag_vit` 24,642, `ag_tr` 21,107, `ag_interp` 10,226), the variant S count from before design review R52 and R53 | `make synth`, `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +672 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +715 ps; A +624 ps, in `ag_lvl`, with `ag_tr` at +769 ps; ACS loop +1,116 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
+| Cells | none set | 141,797 in variant S (`ag_eq` 64,335, `ag_vit` 24,442, `ag_tr` 21,099, `ag_lvl` 14,028, `ag_regs` 13,219, `ag_cond` 4,163) and 152,834 in variant A (`ag_vit` 24,642, `ag_tr` 21,107, `ag_interp` 10,226) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_fir` 27,795 cells, 3,464 µm², setup +843 ps and +1,418 ps, hold +64 ps and +55 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_eq_grad` 17,171 cells, 1,988 µm², setup +575 ps and +1,299 ps, hold +64 ps and +42 ps; `ag_eq_lms` 13,000 cells, 1,660 µm², setup +415 ps and +924 ps, hold +41 ps and +49 ps; `ag_tr` 20,975 cells, 2,440 µm², setup +336 ps and +1,424 ps, hold +52 ps and +37 ps; `ag_tr_a` 20,419 cells, 2,395 µm², setup +313 ps and +1,405 ps, hold +49 ps and +35 ps; `ag_regs_a` 15,572 cells, 2,047 µm², setup +931 ps and +1,434 ps, hold +43 ps and +31 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in any of the 15 runs | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the present netlists of both variants: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model, and `va_e2e_800` (A) passes, 3,653 beats and 9,660 DCO words compared; every listed control output is known for 512 cycles after a reset from X in both variants | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.4% of lines, 98.4% of branches over the passing runs, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
@@ -162,7 +162,7 @@ the build, and the test runner reads this list.
 - Variant A can still slip bits while both lock flags are set after a false frequency lock when the first sync after the enable is lost. In the model, seed 33040 at 0.8 Gbit/s -4% with that sync wiped out and 900 bits at 25% amplitude from bit 14,000 (`wiped_800-seed33040-minus4-dropout`) gets a cross-window confirmation on candidates that are not both syncs, with a fine event of -377 eighths where the channel needs about +644, and phase lock stands over 67 slips until three missed syncs clear frequency lock. Seed 37116 at 1.55 Gbit/s -4% (`wiped_1550-seed37116-minus4`) takes a data pair as the reference that fits the span of the next sync to 7.7 eighths, within TOTAL_TOL, and 47 bits slip under the flags before the strike rule clears phase lock. This is data passed as good. Design review R52 and R53 remove every other slip under set flags that the model sweeps found (timing notes, Sweep outside the test lists), but a data pair can still pass both checks by chance. The same happens in variant S: seed 42000 at 1.2 Gbit/s -4% with the first sync wiped out slips 395 bits under the flags in the model, with and without R53.
 - With the first sync after the enable wiped out, variant A misses the 8,000-bit lock in 18 of 120 model runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 11 of 60 at 1.2 Gbit/s ±4% (one not locked at 16,000 bits) and 15 of 60 at 1.55 Gbit/s -4%, from random start points with enable at edges 25 to 50. The lost sync costs at least a frame, and a first search window that accepts a data pair in its place costs one or two more. The named case `wiped_800-seed30110-minus4` locks at bit 10,567 without a slip. Without a wiped sync every model run from random start points locked within 8,000 bits (60 of 60 at each rate), but those figures are from the model, not the testbench.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
-- The layouts of `ag_tr` and `ag_tr_a` in the results predate the lock detector change of design review R52 and R53 (the `settle` and reference-check registers in `ag_tr_sync`) and were not run again, and neither was `make synth` for variant S.
+- The layouts of `ag_tr` and `ag_tr_a` in the results predate the lock detector change of design review R52 and R53 (the `settle` and reference-check registers in `ag_tr_sync`) and were not run again.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
