@@ -17,7 +17,8 @@ The slip after lock at 0.8 Gbit/s that remained, traced to the loop gear,
 gave R50. A sweep of the model outside the test lists gave R51, and the
 slips under set flags that it still found gave R53. A core reset against
 the APB answer, worked through at the sign-off clocks, gave R52. A sweep
-of the adapted equalizer from random start points gave R54.
+of the adapted equalizer from random start points gave R54, and a sweep
+of variant A with the first sync wiped out gave R55 and R56.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -678,3 +679,47 @@ of them pass.
        ``test_model_adapt.py``, ``ap_acc_hold_before_lock``,
        ``ap_acc_hold_unlocked_word`` and ``ap_unlocked_no_update`` in every
        top-level test
+   * - R55
+     - Variant A, 0.8 Gbit/s -4%, NCO_INIT 0x8000, the first sync after
+       the enable wiped out, channel seed 30110 from bit 283 with enable at
+       edge 31. The cross-window rule confirmed a sync 13,169 eighths back
+       with a correct fine event of 644. The next sync came 126 words
+       later, and its span of -38 was the error of ``adj`` (second-order
+       term and the shorter loop lag of variant A), which the tracking
+       window took as a frequency error. The loop ran 0.25% off, phase
+       lock rose on the score and six bits slipped under it. Seed 30019
+       did the same with 13 slips.
+     - high
+     - After a fine event of the cross-window rule the next tracking
+       window only places the reference (``settle``), and the span of the
+       frame after it measures the corrected rate. Variant S settles only
+       after a candidate more than half a frame back, because channel
+       seed 7105 at 1.6 Gbit/s +4% needs the correction of the next span
+       and locked 2,444 bits later without it. Variant A settles after
+       every cross-window event, because its shorter loop lag makes
+       ``adj`` overshoot from any distance (seeds 30146 and 30242 slipped
+       with the half-frame limit).
+     - the named model cases ``wiped_800-seed30019-minus4`` and
+       ``wiped_800-seed30110-minus4``, ``test_target_wiped_first_sync_a``,
+       ``ap_settle_window_places_only``, ``test-model-targets``
+   * - R56
+     - Variant A, wiped first sync, seeds 30176 and 30233 at 0.8 Gbit/s
+       -4% and 36026 at 1.2 Gbit/s -4%. The first search window had no
+       sync and accepted a data pair as the reference (131 and 136
+       eighths in the first two). A sync in a later tracking window passed
+       ``dev`` on the span to that pair, and frequency lock was set with
+       the loop 1% to 4% off.
+       A score block passed on the slipping loop, and phase lock stood
+       over 42 to 234 slips until a strike or three missed syncs cleared
+       it.
+     - high
+     - A reference that no spacing has confirmed (a search window winner,
+       the later of two syncs, or a winner that replaced such a reference)
+       must pass ``dev`` on the span of the sync that confirms it, or the
+       winner replaces it. The rule is shared with variant S. Clearing
+       phase lock on a missed sync before ``held`` also removed one of the
+       two cases left, but made 3 of 150 normal runs late and was not
+       taken. Two cases remain (README, Known issues).
+     - the named model cases ``wiped_800-seed30176-minus4``,
+       ``wiped_800-seed30233-minus4``, ``wiped_1200-seed36026-minus4``,
+       ``ap_confirm_needs_fitting_reference``, ``test-model-targets``

@@ -428,7 +428,36 @@ candidate of the first combination that follows is a confirmed sync: ``refok
 timing apply with that ``span`` and the candidate as the winner. So
 ``flock = 1``, ``tsync`` is its distance less 15456, and a fine event with
 ``err = span`` occurs if ``|span| > 4*FINE_DEAD``, with its reference
-correction as for a tracking window.
+correction as for a tracking window. ``settle = 1`` when the fine event occurred and the candidate lies more than half a
+frame back (*c* > 7728). In variant A ``settle = 1`` follows every fine
+event of this rule.
+
+The reference correction ``adj`` is a first-order estimate of the phase
+that the old rate gathers before the correction reaches the sampling, and
+it assumes the loop lag of variant S. In variant A the correction reaches
+the sampling after the three event steps and the 13 cycles of the loop
+delay, which we count as some 300 eighths at 0.8 Gbit/s and 500 at 1.55
+Gbit/s, so ``adj`` there overshoots by up to 2% of the error from any
+distance. A candidate of the cross-window rule
+can lie up to a frame back, so the next sync can follow the correction
+within a small part of a frame, and its span then holds little but the
+error of ``adj``. That error grows with the distance of the candidate and
+reaches about 35 eighths at 0.8 Gbit/s in variant A, where the
+second-order term of a 4% step and the shorter loop lag add up. Taken as
+the growth of one frame it left the loop 0.2% to 0.25% off, and a score
+block set phase lock while the sampling slipped bits. The first tracking
+window after a cross-window fine event from more than half a frame back
+therefore only places the reference (sync timing, step 2), and the span
+of the frame after it measures the corrected rate. In variant S a nearer
+candidate leaves more than half a frame at the corrected rate in the next
+span and little error in ``adj``, so a residual error is still corrected
+there. Channel seed 7105 at 1.6 Gbit/s and +4% needs that, because its
+candidate lies one run off the sync and leaves 61 eighths to correct. In
+variant A the next span holds the overshoot of ``adj`` as well, and
+corrections of -86 and -206 eighths on residuals near 70 and 198 left the
+loop slipping (seeds 30146 and 30242 of the wiped-sync sweep below), so
+variant A settles after every cross-window event and corrects the
+residual one frame later.
 
 A search window that closes without a reference sets ``prev = 1`` and
 stores its own candidates, so the rule always looks one window back. A
@@ -486,6 +515,19 @@ Sync timing
      - 0, 1
      - 0
      - a confirmed sync in phase lock had a wide span before ``held``
+   * - ``settle``
+     - 0, 1
+     - 0
+     - the next tracking window follows a fine event of the cross-window
+       rule
+   * - ``unchecked``
+     - 0, 1
+     - 0
+     - no spacing has confirmed the pair of the reference
+   * - ``ref_total``
+     - 0 to 176
+     - 0
+     - total of that pair
    * - ``frac``
      - 0 to 7
      - 0
@@ -523,11 +565,12 @@ tracking window.
    If a current candidate follows a previous one (cross-window rule), it
    is a confirmed sync as that section states. Otherwise, if the winner is
    accepted it becomes the reference: ``refok = 1``, ``second = 0``,
-   ``tsync = bdist - 15456``. Otherwise, if the window holds two syncs,
-   the later of the two pairs becomes the reference in the same way, with
-   ``tsync = min(bdist, rdist) - 15456``. The window resets, ``swords =
-   0``, and ``prev`` is set as the cross-window rule states. Nothing else
-   changes.
+   ``tsync = bdist - 15456``, ``unchecked = 1`` and ``ref_total = best``.
+   Otherwise, if the window holds two syncs, the later of the two pairs
+   becomes the reference in the same way, with ``tsync = min(bdist, rdist)
+   - 15456`` and ``ref_total`` the total of that pair (``best`` when the
+   distances are equal). The window resets, ``swords = 0``, and ``prev`` is set
+   as the cross-window rule states. Nothing else changes.
 2. Tracking window (``refok = 1``). When ``t > W + 128`` the window closes.
    By then every pair whose reference point lies inside the window has
    ended, because a pair ends at most 128 eighths after its point. With
@@ -538,9 +581,12 @@ tracking window.
 
       dev = best - 144 - ((span * 611) >> (16 + second))
 
-   the sync is *confirmed* when the winner is accepted and ``|dev| <=
-   TOTAL_TOL``. In the two-frame window (``second = 1``, which occurs only
-   while ``flock = 0``) the margin is dropped from the acceptance, so the
+   the winner *passes* when it is accepted and ``|dev| <= TOTAL_TOL``.
+   With ``unchecked = 1`` the reference must fit the span too, with
+   ``ref_dev = ref_total - 144 - ((span * 611) >> (16 + second))`` and
+   ``|ref_dev| <= TOTAL_TOL``. The sync is *confirmed* when the winner
+   passes and the reference fits. In the two-frame window (``second =
+   1``, which occurs only while ``flock = 0``) the margin is dropped from the acceptance, so the
    winner needs ``wdef = 0``, ``btie = 0``, ``bnext = 0`` and ``bwide =
    1`` only. The
    one-frame window needs the margin before frequency lock as after it.
@@ -562,7 +608,16 @@ tracking window.
       growth = clampw(g >> (frames - 1), -1024, 1024)    frames = 1, 2
       growth = clampw((g * 85) >> 8, -1024, 1024)        frames = 3
 
-   - Confirmed: ``miss = 0``, and then one of the following.
+   Every close sets ``settle = 0`` and ``unchecked = 0`` after the rules
+   below, except where a rule sets them.
+
+   - The winner passes but the reference does not fit: the winner becomes
+     the reference, placed as below, with ``second = 0``, ``unchecked =
+     1`` and ``ref_total = best``. Nothing else changes.
+   - Confirmed with ``settle = 1``: ``miss = 0``, the reference is placed,
+     ``flock = 1`` and ``second = 0``. There is no fine event, and
+     ``plock``, ``held`` and ``strike`` keep their values.
+   - Confirmed otherwise: ``miss = 0``, and then one of the following.
 
      - ``P = 0``: with ``err = growth``, a *fine event* occurs if
        ``|err| > 4*FINE_DEAD``. Then the reference is placed, ``flock =
@@ -590,11 +645,12 @@ tracking window.
      + 1, 3)``. With ``P = 1`` and ``held = 1`` also ``good = min(good +
      1, 15)``.
    - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
-     second frame, ``tsync = t - 15456``, ``second = 1`` and ``frames =
-     min(frames + 1, 3)``.
+     second frame, ``tsync = t - 15456``, ``second = 1``, ``frames =
+     min(frames + 1, 3)``, and ``unchecked`` keeps its value.
    - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
      ``dev``: the winner becomes the reference, placed as above, and
-     ``second = 0``, so a one-frame window follows.
+     ``second = 0``, so a one-frame window follows. Its total has already
+     failed ``dev``, so it is not checked again.
    - Not confirmed, ``F = 0``, ``second = 1``, without a winner: the
      reference is dropped, ``refok = 0``.
 
@@ -605,7 +661,8 @@ tracking window.
    or 2, or ``plock`` is 0 now while ``P = 1``, the score block restarts (section
    "Phase score"). If ``plock = 0`` then ``held = 0``, ``strike = 0``,
    ``frac = 0``, ``good = 0`` and ``bad = 0``. If ``refok = 0`` then
-   ``second = 0``, ``last_span = 0`` and ``frames = 1``.
+   ``second = 0``, ``settle = 0``, ``unchecked = 0``, ``last_span = 0``
+   and ``frames = 1``.
 5. The pair of the word enters the window as follows. With ``refok = 0``
    after steps 1 to 4 and ``refok = 1`` before them, or a search window
    that took a reference in step 1, the window resets, ``swords = 0`` and
@@ -656,6 +713,18 @@ two-frame window drops the margin, since a window without a winner there
 drops the reference and costs a search window. Its pairs near the
 expected point are the sync and a few data pairs, and ``dev`` alone
 screens them (an 8T-8T pair fails it by about 15 eighths).
+
+A search window that misses its sync, for example to a wiped sync, can
+still have an accepted winner, most often an 8T-8T pair, and that pair
+becomes the reference. A sync in the next tracking window can then pass
+``dev`` on a span that holds the offset of the data pair, and the fine
+event moves the loop by 1% to 5% the wrong way. A score block that passed
+on the slipping loop then set phase lock, and the flag stood over hundreds
+of slips until a strike or three missed syncs cleared it. Both ends of a
+spacing are syncs read at the same rate, so until a spacing has confirmed
+the reference pair, it must pass ``dev`` on the same span as the winner.
+A data pair fails by 10 to 20 eighths, and the winner, most often the
+sync, takes its place at the cost of one frame.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -1767,6 +1836,83 @@ A threshold of 8 ended both, but it moved the lock bit of 139 of the 1,440
 runs above by more than 100 bits, made one random-start run late (channel
 seed 8551 at 1.6 Gbit/s +4%, 7,892 to 8,404 bits) and left seed 8095
 slipping, so it was not taken either.
+
+We then swept variant A from random start points in the frame
+(``start_fs`` uniform over one frame) with CTRL.ENABLE at a random edge
+from 25 to 50, NCO_INIT at the nominal step of the rate and 16,000 bits
+per run. In the wiped sets the first sync after the enable is wiped out
+(30 bits at zero amplitude over the sync). In the dropout set 900 bits at
+25% amplitude follow from bit 14,000 as well, and the runs last 20,000
+bits. A slip counts from the first word with phase lock set, and lock is
+counted from channel edge 0. The rules before are those without
+``settle`` and the reference check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Runs
+     - Late, before
+     - Slipping, before
+     - Late, now
+     - Slipping, now
+   * - Wiped, 0.8 Gbit/s -4%
+     - 120
+     - 20
+     - 2
+     - 18
+     - 0
+   * - Wiped, 1.2 Gbit/s ±4%
+     - 60
+     - 12
+     - 1
+     - 11
+     - 0
+   * - Wiped, 1.55 Gbit/s -4%
+     - 60
+     - 15
+     - 0
+     - 15
+     - 0
+   * - Wiped with the dropout, 0.8 Gbit/s -4%
+     - 30
+     - 6
+     - 1
+     - 6
+     - 0
+   * - Not wiped, ±4%, at each of 0.8, 1.2 and 1.55 Gbit/s
+     - 60 each
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Extreme asymmetry, 1.2 Gbit/s ±4%
+     - 60
+     - 0
+     - 0
+     - 0
+     - 0
+
+The wiped runs are late because the lost sync costs at least a frame, and
+a first search window that takes a data pair in its place costs one or two
+more. The slips had two causes, a tracking window that read the error of
+``adj`` as a frequency error after a cross-window event (design review
+R55) and a data pair taken as the reference by a search window without
+its sync (R56). Wiped and dropout sets three times as large, run with
+``settle`` alone, slipped in 8 of 810 runs, every one of them after a
+data pair had been taken for a sync. The reference check leaves two of
+them, on pairs that pass it by chance (README, Known issues), and moved
+none of a random sample of 150 runs from all the sets past 8,000 bits.
+The slips reported against the rules before at 1.55 Gbit/s without a
+wiped sync and with the extreme asymmetry were not found again, in 60
+runs of each with the rules before and 180 with ``settle`` alone.
+
+In variant S the same model runs from random start points gave 10 late
+runs and no slip in 60 wiped runs at 0.8 Gbit/s -4%, before and after.
+In 40 wiped runs at 1.2 Gbit/s ±4% the late runs went from 6 to 7 (one
+on time, two late by a frame), and seed 42000 at -4% slips under the flags
+in both, after a data pair that fits the check. In 40 runs at 1.6 Gbit/s
+±4% without a wipe, seed 41017 at +4% is late and slips in both.
 
 Timing error
 ~~~~~~~~~~~~

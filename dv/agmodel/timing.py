@@ -17,6 +17,7 @@ ADJ_WAIT = 3  # words from a fine event to its reference correction
 EVENT_SCALE = 1085  # 2^24 / 15456, rounded
 EVENT_LIMIT = 1024  # fine event error saturates here, eighths per frame
 FRAMES_MAX = 3
+SETTLE_DIST = FRAME // 2  # a cross-window candidate further back settles the next window
 RATE_SCALE = 611  # 2^16 * 144 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
@@ -207,6 +208,7 @@ class TimingLoop:
     """
 
     LOCKED_CLIP = 2  # word error limit from phase lock to the second good sync
+    SETTLE_ANY = 0  # a cross-window event settles the next window from any distance
 
     def __init__(
         self,
@@ -254,6 +256,9 @@ class TimingLoop:
         self.second = 0
         self.held = 0
         self.strike = 0
+        self.settle = 0  # the next tracking window only places the reference
+        self.unchecked = 0  # no spacing has confirmed the reference pair
+        self.ref_total = 0  # total of that pair
         self.frac = 0
         self.flock = 0
         self.plock = 0
@@ -340,6 +345,8 @@ class TimingLoop:
                     self.refok = 1
                     self.second = 0
                     self.tsync = later - FRAME
+                    self.unchecked = 1
+                    self.ref_total = window.best if later == window.dist else window.rtotal
                 elif follows is not None:
                     # A sync one frame after a sync of the last window
                     # confirms at once, as a tracking window would.
@@ -348,6 +355,7 @@ class TimingLoop:
                     self.refok = 1
                     event = self._confirmed(pos + span, pos, span, 0)
                     self._correction(event, pos)
+                    self.settle = int(event is not None and (pos > SETTLE_DIST or self.SETTLE_ANY))
                 else:
                     self.previous = window.candidates()
         elif t > width + WINDOW_LAG:
@@ -393,7 +401,26 @@ class TimingLoop:
         event = None
         if winner:
             self.accepted = (window.best, pos)
-        if winner and abs(dev) <= f["total_tol"]:
+        settle = self.settle
+        self.settle = 0
+        unchecked = self.unchecked
+        fits = not unchecked or abs(self._track_dev(self.ref_total, span)) <= f["total_tol"]
+        self.unchecked = 0
+        if winner and abs(dev) <= f["total_tol"] and not fits:
+            # A reference that no spacing has confirmed must fit the span as
+            # well. Otherwise it was a data pair, and the winner replaces it.
+            self._place(pos)
+            self.second = 0
+            self.unchecked = 1
+            self.ref_total = window.best
+        elif winner and abs(dev) <= f["total_tol"] and settle:
+            # The sync lies closer to a cross-window correction than the
+            # correction lag allows for, so its span says nothing of the rate.
+            self.miss = 0
+            self._place(pos)
+            self.flock = 1
+            self.second = 0
+        elif winner and abs(dev) <= f["total_tol"]:
             event = self._confirmed(t, pos, span, plock_now)
         elif flock_before:
             self.tsync = t - FRAME
@@ -405,6 +432,7 @@ class TimingLoop:
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1
+            self.unchecked = unchecked
             self.frames = min(self.frames + 1, FRAMES_MAX)
         elif winner:
             # A clear winner that fails dev over two frames becomes the
@@ -604,6 +632,8 @@ class TimingLoop:
             self.bad = 0
         if not self.refok:
             self.second = 0
+            self.settle = 0
+            self.unchecked = 0
             self.last_span, self.frames = 0, 1
 
     def step(self, x, defect=0, marker=0, mask=0):
@@ -758,6 +788,7 @@ class NcoLoop(TimingLoop):
     """
 
     LOCKED_CLIP = 0  # variant A takes the whole word error
+    SETTLE_ANY = 1  # the NCO takes a correction sooner than adj allows for
 
     def __init__(
         self,

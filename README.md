@@ -124,6 +124,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | The same at 0.8 Gbit/s | within 1.5x of the twin | 9.75e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
+| The same, variant A in the bit-exact model, from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits | every run | 60 of 60 at each of 0.8, 1.2 and 1.55 Gbit/s, and 60 of 60 at 1.2 Gbit/s with the extreme asymmetry, no slip under set flags | model sweep outside CI (timing notes, Sweep outside the test lists) |
+| The same with the first sync after the enable wiped out (30 bits at zero amplitude), variant A in the model | every run | 102 of 120 at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 49 of 60 at 1.2 Gbit/s ±4% and 45 of 60 at 1.55 Gbit/s -4% (known issues); no slip under set flags in these 240 runs | `test-model-targets` (40 runs at 0.8 Gbit/s, slips counted from phase lock), model sweep outside CI |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
 | The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
 | The same with extreme asymmetry, and after a 2,000-bit blank (counted from its end) | every run | every run in both variants, though in S the first lock of seed 1903 at +4%, before the blank, comes at bit 9,755 (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
@@ -133,8 +135,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep of 600 lock runs and 300 relock runs found none off centre, and one variant A relock came too late to measure | `make test-model-targets` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +633 ps, in the loop filter of `ag_tr` (last step of a fine-event correction into the integrator); A +715 ps, in the sync detector of `ag_tr` (reference time into a registered span of the cross-window rule); ACS loop +1,106 ps (S) and +1,105 ps (A) | `make synth`, `make synth-a` |
-| Cells | none set | 140,515 in variant S (`ag_eq` 64,335, `ag_vit` 23,422, `ag_tr` 21,187, `ag_lvl` 13,678, `ag_regs` 13,219, `ag_cond` 4,163) and 148,597 in variant A (`ag_vit` 22,101, `ag_tr` 20,060, `ag_interp` 9,981) | `make synth`, `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +672 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +715 ps; A +624 ps, in `ag_lvl`, with `ag_tr` at +769 ps; ACS loop +1,116 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
+| Cells | none set | 141,797 in variant S (`ag_eq` 64,335, `ag_vit` 24,442, `ag_tr` 21,099, `ag_lvl` 14,028, `ag_regs` 13,219, `ag_cond` 4,163) and 152,834 in variant A (`ag_vit` 24,642, `ag_tr` 21,107, `ag_interp` 10,226) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_fir` 27,795 cells, 3,464 µm², setup +843 ps and +1,418 ps, hold +64 ps and +55 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_eq_grad` 17,171 cells, 1,988 µm², setup +575 ps and +1,299 ps, hold +64 ps and +42 ps; `ag_eq_lms` 13,000 cells, 1,660 µm², setup +415 ps and +924 ps, hold +41 ps and +49 ps; `ag_tr` 20,975 cells, 2,440 µm², setup +336 ps and +1,424 ps, hold +52 ps and +37 ps; `ag_tr_a` 20,419 cells, 2,395 µm², setup +313 ps and +1,405 ps, hold +49 ps and +35 ps; `ag_regs_a` 15,572 cells, 2,047 µm², setup +931 ps and +1,434 ps, hold +43 ps and +31 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in any of the 15 runs | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the present netlists of both variants: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model, and `va_e2e_800` (A) passes, 3,653 beats and 9,660 DCO words compared; every listed control output is known for 512 cycles after a reset from X in both variants | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.4% of lines, 98.4% of branches over the passing runs, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
@@ -165,7 +167,10 @@ any other failure, and also when a listed check passes.
 - Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
 - Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Clipping the word error to ±2 from phase lock to the second good sync (design review R53) removed the slips of four of the six sweep runs of R51 (0.8 Gbit/s -4% seeds 519 and 521, 1.2 Gbit/s +4% seeds 521 and 528). Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42) still slip 3 bits each, because a score block passes while the phase walks to a bit edge at the acquisition gains and phase lock rises with the phase there. From a random start, channel seed 8095 at 0.8 Gbit/s +4% slips 5 bits under set flags, because its first fine event exceeds the spacing error by about one run and a score block passes on the slowly slipping loop that this leaves (timing notes, Causes of the late runs). In a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) the clip took the runs with slips under set flags from 1 to 0, with 1 late run before and after, and in 480 random-start runs at 0.8 and 1.6 Gbit/s 1 run slips (seed 8095) and 3 are late, before and after. The testbench random-start tests (`test-lock_random_start` and `test-lock_random_start_1600`, 20 runs each) pass with the clip and show no slip, and the rates from random start points in other testbench runs were not measured again.
+- Variant A can still slip bits while both lock flags are set after a false frequency lock when the first sync after the enable is lost. In the model, seed 33040 at 0.8 Gbit/s -4% with that sync wiped out and 900 bits at 25% amplitude from bit 14,000 (`wiped_800-seed33040-minus4-dropout`) gets a cross-window confirmation on candidates that are not both syncs, with a fine event of -377 eighths where the channel needs about +644, and phase lock stands over 67 slips until three missed syncs clear frequency lock. Seed 37116 at 1.55 Gbit/s -4% (`wiped_1550-seed37116-minus4`) takes a data pair as the reference that fits the span of the next sync to 7.7 eighths, within TOTAL_TOL, and 47 bits slip under the flags before the strike rule clears phase lock. This is data passed as good. Design review R55 and R56 remove every other slip under set flags that the model sweeps found (timing notes, Sweep outside the test lists), but a data pair can still pass both checks by chance. The same happens in variant S: seed 42000 at 1.2 Gbit/s -4% with the first sync wiped out slips 395 bits under the flags in the model, with and without R56.
+- With the first sync after the enable wiped out, variant A misses the 8,000-bit lock in 18 of 120 model runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 11 of 60 at 1.2 Gbit/s ±4% (one not locked at 16,000 bits) and 15 of 60 at 1.55 Gbit/s -4%, from random start points with enable at edges 25 to 50. The lost sync costs at least a frame, and a first search window that accepts a data pair in its place costs one or two more. The named case `wiped_800-seed30110-minus4` locks at bit 10,567 without a slip. Without a wiped sync every model run from random start points locked within 8,000 bits (60 of 60 at each rate), but those figures are from the model, not the testbench.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
+- The layouts of `ag_tr` and `ag_tr_a` in the results predate the lock detector change of design review R55 and R56 (the `settle` and reference-check registers in `ag_tr_sync`) and were not run again.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
@@ -173,4 +178,4 @@ any other failure, and also when a listed check passes.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - `ag_regs` was split into two modules after its layout, and its layout figures stand on an eqy proof that the flattened unit is equivalent before and after (implementation notes, Layout), not on a second layout run. `ag_cond` was laid out with the first version of the SDC.
 - The three `formal-vit` tasks took 237 s, 331 s and 479 s alone, and twice reached their wall-clock limit of 1,200 s each when layouts and synthesis ran beside the CI run, which then fails `make formal`.
-- Release 1.0 is not declared, because variant S can still slip bits under set lock flags outside the test lists (above), which is known data corruption.
+- Release 1.0 is not declared, because both variants can still slip bits under set lock flags outside the test lists (above), which is known data corruption.
