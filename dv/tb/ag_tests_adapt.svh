@@ -190,7 +190,9 @@ endclass
 
 // SHADOW SWAP WITH ADAPTATION RUNNING
 class ag_test_adapt_commit extends ag_test_adapt;
-  localparam longint BlankStart = 30000;
+  // The burst lies past the last saturation try, each of which can take
+  // some 10,000 channel bits of shadow writes and waits.
+  localparam longint BlankStart = 64000;
   localparam longint BlankLength = 2000;
   localparam int SaturationTries = 4;
   localparam int PinnedWords = 8;
