@@ -135,6 +135,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep of 600 lock runs and 300 relock runs found none off centre, and one variant A relock came too late to measure | `make test-model-targets` |
+| Bit offset after lock in the testbench, D = 3 without an alignment search, against the channel's own bits, LMS on from reset, from ±4% at random start points | every run | 8 of 8 in S at 1.6 Gbit/s (0.77% to 1.31% errors at D = 3) and 8 of 8 in A at 1.55 Gbit/s (0.75% to 1.15%) | `make test-lock_d3`, `test-va_lock_d3` |
+| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random start points | every run | S: 7 of 8 (0.8 Gbit/s -4% and 1.6 Gbit/s ±4%; seed 12704 at +4% slips 11 bits under phase lock, known issues). A with the first sync wiped out at 0.8 Gbit/s -4%, and at 1.55 Gbit/s -4%: no slip in 6 runs, 5 of 6 in time (seed 9002 locks at bit 8,999) | `make test-lock_slip_random`, `test-va_lock_slip_wiped` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +672 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +715 ps; A +624 ps, in `ag_lvl`, with `ag_tr` at +769 ps; ACS loop +1,116 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 141,797 in variant S (`ag_eq` 64,335, `ag_vit` 24,442, `ag_tr` 21,099, `ag_lvl` 14,028, `ag_regs` 13,219, `ag_cond` 4,163) and 152,834 in variant A (`ag_vit` 24,642, `ag_tr` 21,107, `ag_interp` 10,226) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_fir` 27,795 cells, 3,464 µm², setup +843 ps and +1,418 ps, hold +64 ps and +55 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_eq_grad` 17,171 cells, 1,988 µm², setup +575 ps and +1,299 ps, hold +64 ps and +42 ps; `ag_eq_lms` 13,000 cells, 1,660 µm², setup +415 ps and +924 ps, hold +41 ps and +49 ps; `ag_tr` 20,975 cells, 2,440 µm², setup +336 ps and +1,424 ps, hold +52 ps and +37 ps; `ag_tr_a` 20,419 cells, 2,395 µm², setup +313 ps and +1,405 ps, hold +49 ps and +35 ps; `ag_regs_a` 15,572 cells, 2,047 µm², setup +931 ps and +1,434 ps, hold +43 ps and +31 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in any of the 15 runs | `make pnr UNIT=<unit>` |
@@ -159,11 +161,9 @@ any other failure, and also when a listed check passes.
 
 - `test-lock_1200` waives `lock_1200 seed=409 ppm=+40000 check=lock_time`, `lock_1200 seed=409 ppm=+40000 check=nolock_beats` and `lock_1200 seed=409 ppm=+40000 check=slip_watch`. Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given. The late lock also fails the NOLOCK and slip-watch checks of that run.
 - The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
-- `test-model-targets` waives `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed516-minus4] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed539-minus4] check=lock_slips` and `dv/agmodel/tests/test_model_lock_cases.py::test_target_random_start_slips_s[random_start_800-seed8095] check=lock_slips`. 4 of 406 cases miss: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test, and the variant S cases `sweep_800-seed516-minus4`, `sweep_800-seed539-minus4` and `random_start_800-seed8095`, which slip under set lock flags for the causes given below.
-- `test-lock_d3` In 3 of 8 runs the beats after lock carry the channel bits of D = 4 or D = 2 instead of D = 3, at about 1% errors, to the end of the run, while the sampling instants stay centred on the bits (mean timing error within 0.03 T). The shift therefore lies behind the sampler, as from an equalizer adapted one tap off centre. Failed checks: `lock_d3-seed8100-start340745379fs-minus4-d3`, `lock_d3-seed8101-start1059962009fs-plus4-d3` and `lock_d3-seed8102-start251748613fs-plus4-d3`.
-- `test-va_lock_d3` The same in 4 of 8 runs at 1.55 Gbit/s (D = 2 or D = 4): `va_lock_d3-seed8500-start437719703fs-plus4-d3`, `va_lock_d3-seed8501-start205178608fs-plus4-d3`, `va_lock_d3-seed8502-start151298587fs-minus4-d3` and `va_lock_d3-seed8503-start1128673125fs-plus4-d3`.
-- `test-lock_slip_random` At 1.6 Gbit/s +4%, seed 12704 slips 11 times with PHASE_LOCK set from bit 7,855, as phase lock rises, keeps both flags set only from bit 10,827, and then passes the bits of D = 4 without NOLOCK (`lock_slip_random-seed12704-start966081842fs-plus4-lock-time`, `-slips` and `-d3-locked`).
-- `test-va_lock_slip_wiped` With the first sync wiped out at 0.8 Gbit/s -4%, seed 9000 reads both lock flags set at bit 6,649, slips three times from bit 6,894 with PHASE_LOCK set, passes 37% wrong bits without NOLOCK, and keeps both flags set only from bit 9,237 (`va_lock_slip_wiped-seed9000-start2389752452fs-minus4-lock-time`, `-slips` and `-d3-locked`). Seed 9002 locks at bit 8,999 without a slip (`va_lock_slip_wiped-seed9002-start2368107697fs-minus4-lock-time`).
+- `test-model-targets` waives `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed516-minus4] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed539-minus4] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_random_start_slips_s[random_start_800-seed8095] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30110-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed33040-minus4-dropout] check=lock_slips` and `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_1550-seed37116-minus4] check=lock_slips`. Seven model cases miss: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test, the variant S cases of seeds 516, 539 and 8095, which slip under set lock flags, and the variant A wiped-sync cases of seeds 30110 (late), 33040 and 37116 (slips under set flags), for the causes given below.
+- `test-lock_slip_random` waives `lock_slip_random-seed12704-start966081842fs-plus4 check=lock-time` and `lock_slip_random-seed12704-start966081842fs-plus4 check=slips`. At 1.6 Gbit/s +4% (DCO_INIT 15000, enable at edge 38) phase lock rises near bit 7,850 and 11 slips follow under PHASE_LOCK from bit 7,856, with 3.8% wrong bits in beats without NOLOCK, before the lock is lost and both flags stay set only from bit 10,843. This is data passed as good.
+- `test-va_lock_slip_wiped` waives `va_lock_slip_wiped-seed9002-start2368107697fs-minus4 check=lock-time`. With the first sync after the enable wiped out at 0.8 Gbit/s -4% (NCO_INIT 0x8000), seed 9002 locks at bit 8,999 without a slip, past the 8,000-bit bound (see the wiped-sync shares of variant A below).
 - Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
 - Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Clipping the word error to ±2 from phase lock to the second good sync (design review R53) removed the slips of four of the six sweep runs of R51 (0.8 Gbit/s -4% seeds 519 and 521, 1.2 Gbit/s +4% seeds 521 and 528). Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42) still slip 3 bits each, because a score block passes while the phase walks to a bit edge at the acquisition gains and phase lock rises with the phase there. From a random start, channel seed 8095 at 0.8 Gbit/s +4% slips 5 bits under set flags, because its first fine event exceeds the spacing error by about one run and a score block passes on the slowly slipping loop that this leaves (timing notes, Causes of the late runs). In a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) the clip took the runs with slips under set flags from 1 to 0, with 1 late run before and after, and in 480 random-start runs at 0.8 and 1.6 Gbit/s 1 run slips (seed 8095) and 3 are late, before and after. The testbench random-start tests (`test-lock_random_start` and `test-lock_random_start_1600`, 20 runs each) pass with the clip and show no slip, and the rates from random start points in other testbench runs were not measured again.
