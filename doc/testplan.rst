@@ -648,6 +648,8 @@ with the test, the channel seed, the offset and the check, as in
 ``CHECK-FAIL lock_1200 seed=409 ppm=+40000 check=lock_time``. The model
 lock cases name a failed check by the pytest node id of the case, as in
 ``CHECK-FAIL dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time``.
+The true-bit lock tests name the run by test, channel seed, start point
+and offset, as in ``CHECK-FAIL lock_slip_random-seed12704-start966081842fs-plus4 check=slips``.
 A run that ends with errors prints ``FAILURES`` and the count of all of
 them, named or not.
 
@@ -676,6 +678,19 @@ them, named or not.
        locked beat (testbench) or the first lock (model)
    * - ``bit_errors``
      - the compared bits have more errors than the lock tests accept
+   * - ``d3``
+     - more than 5% of the bits two frames after lock differ from the
+       channel's bits at D = 3 (true-bit tests)
+   * - ``d3-locked``
+     - beats without NOLOCK differ from the channel's bits at D = 3 in
+       more than 5% of all their bits or 40% of any 256 (true-bit tests)
+   * - ``lock-time``
+     - both flags are not set for good by channel bit 8,000 (true-bit
+       tests)
+   * - ``enable``, ``wipe``, ``channel``, ``samples``
+     - the scenario itself missed its plan: the enable edge outside 25 to
+       50, the wiped sync not the first after the enable, no channel, or
+       no sampling instants recorded (true-bit tests)
 
 A line under Known issues in the README that begins with a test's make
 target lists the checks waived for that test, each in backquotes as its
