@@ -667,7 +667,9 @@ them, named or not.
      - 90% or fewer of the bits after the lock bound were compared with
        the recorded data
    * - ``slips``
-     - the bits after the lock bound hold a slip
+     - the bits after the lock bound hold a slip (lock tests), or a
+       sampling instant skips or repeats a channel bit while PHASE_LOCK is
+       set (true-bit tests)
    * - ``locked_beat``
      - no beat of the run is presented without NOLOCK
    * - ``slip_watch``
