@@ -4,9 +4,8 @@ import pytest
 from agmodel import channel as ch
 from agmodel import frontend as fe
 from agmodel.ber import ExactRunnerA, reset_coefficients
-from agmodel.cond import pack_adc
 from agmodel.interp import ONE
-from agmodel.stream import OFFSET_DCO, StreamModel
+from test_model_helpers import closed_loop_s
 from test_model_lock_cases import FRAME_BITS, bench_start_point
 from test_model_timing import dco_code
 
@@ -56,21 +55,9 @@ def run_s(case):
     """Lock flags, beats and channel position of every sample, variant S at 1.6 Gbit/s."""
     init = dco_code(1600)
     channel = _channel(case, 1_600_000_000, case["ppm"], case["bits"])
-    front = fe.SyncFrontEnd(channel, dco_reset=init)
-    model = StreamModel({"DCO_INIT": init})
-    model.start_run()
-    outs = []
-
-    def controller(samples):
-        out = model.push_words(pack_adc(samples))
-        outs.append(out)
-        return out["dco"]
-
     words = case["bits"] // 4
-    fe.run_closed_loop(front, controller, words, enable_edge=case["enable"], latency=OFFSET_DCO,
-                       dco_init=init)
-    first_row = case["enable"] + 1 - fe.ADC_LATENCY
-    position = front.sample_positions()[first_row : first_row + words].reshape(-1)
+    outs, rows, _ = closed_loop_s(channel, init, case["enable"], words)
+    position = rows.reshape(-1)
     lock = np.concatenate([o["freq_lock"] & o["phase_lock"] for o in outs])[:words]
     beats = {key: np.concatenate([o[key] for o in outs]) for key in ("beat_word", "tdata")}
     return channel, lock, beats, position

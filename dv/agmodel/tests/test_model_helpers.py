@@ -37,3 +37,26 @@ def check(name, condition, message):
     __tracebackhide__ = True
     if not condition:
         raise CheckFailure(name, message)
+
+
+def closed_loop_s(channel, init, enable, words):
+    """The variant S stream model in closed loop with the DCO front end.
+    Returns the model's output of every block, the channel position in bits
+    of every sample of the words from the enable on, and the front end."""
+    from agmodel import frontend as fe
+    from agmodel.cond import pack_adc
+    from agmodel.stream import OFFSET_DCO, StreamModel
+
+    front = fe.SyncFrontEnd(channel, dco_reset=init)
+    model = StreamModel({"DCO_INIT": init})
+    model.start_run()
+    outs = []
+
+    def controller(samples):
+        out = model.push_words(pack_adc(samples))
+        outs.append(out)
+        return out["dco"]
+
+    fe.run_closed_loop(front, controller, words, enable_edge=enable, latency=OFFSET_DCO, dco_init=init)
+    first_row = enable + 1 - fe.ADC_LATENCY
+    return outs, front.sample_positions()[first_row : first_row + words], front

@@ -3,11 +3,9 @@ import pytest
 
 from agmodel import channel as ch
 from agmodel import frontend as fe
-from agmodel.cond import pack_adc
 from agmodel.interp import ONE
-from agmodel.stream import OFFSET_DCO, StreamModel
 from agmodel.timing import TimingLoop
-from test_model_helpers import check
+from test_model_helpers import check, closed_loop_s
 from test_model_timing import ENABLE_EDGE, dco_code
 from test_model_variant_a import ENABLE_EDGE_A, start_point
 
@@ -126,20 +124,9 @@ def lock_trace_s(case):
     init = dco_code(case["rate"])
     enable = case.get("enable", ENABLE_EDGE)
     channel = _channel(case, case["ppm"], bits)
-    front = fe.SyncFrontEnd(channel, dco_reset=init)
-    model = StreamModel({"DCO_INIT": init})
-    model.start_run()
-    outs = []
-
-    def controller(samples):
-        out = model.push_words(pack_adc(samples))
-        outs.append(out)
-        return out["dco"]
-
     words = bits // 4
-    fe.run_closed_loop(front, controller, words, enable_edge=enable, latency=OFFSET_DCO, dco_init=init)
-    first_row = enable + 1 - fe.ADC_LATENCY
-    position = front.sample_positions()[first_row : first_row + words] - case.get("start_bit", 0)
+    outs, rows, _ = closed_loop_s(channel, init, enable, words)
+    position = rows - case.get("start_bit", 0)
     both = np.concatenate([o["freq_lock"] & o["phase_lock"] for o in outs])[:words]
     return both, position.reshape(-1)
 

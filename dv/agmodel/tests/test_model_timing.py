@@ -2,9 +2,9 @@ import numpy as np
 import pytest
 
 from agmodel import constants as C
-from agmodel.cond import pack_adc
-from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK, StreamModel
+from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK
 from agmodel.timing import NcoLoop, PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
+from test_model_helpers import closed_loop_s
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -1384,21 +1384,9 @@ def lock_run(rate_mbps, channel_seed, ppm, bits=12000, enable_edge=ENABLE_EDGE, 
     init = dco_code(rate_mbps)
     channel = ch.Channel(frames=bits // 1932 + 2, seed=channel_seed, snr_db=20.0,
                          rate=rate_mbps * 1_000_000, ppm=ppm)
-    front = fe.SyncFrontEnd(channel, dco_reset=init)
-    model = StreamModel({"DCO_INIT": init})
-    model.start_run()
-    outs = []
-
-    def controller(samples):
-        out = model.push_words(pack_adc(samples))
-        outs.append(out)
-        return out["dco"]
-
     words = bits // 4
-    fe.run_closed_loop(front, controller, words, enable_edge=enable_edge, latency=OFFSET_DCO,
-                       dco_init=init)
-    first_row = enable_edge + 1 - fe.ADC_LATENCY
-    position = front.sample_positions()[first_row : first_row + words, 0]
+    outs, rows, front = closed_loop_s(channel, init, enable_edge, words)
+    position = rows[:, 0]
     times = {}
     flags = {name: np.concatenate([o[name] for o in outs])[:words]
              for name in ("freq_lock", "phase_lock")}
@@ -1410,6 +1398,7 @@ def lock_run(rate_mbps, channel_seed, ppm, bits=12000, enable_edge=ENABLE_EDGE, 
         cleared = np.flatnonzero(flag == 0)
         first = 0 if cleared.size == 0 else int(cleared[-1]) + 1
         times[name] = float(position[first])
+    first_row = enable_edge + 1 - fe.ADC_LATENCY
     tail = front.timing_error()[first_row : first_row + words][-tail_words:]
     times["rms"] = float(np.sqrt(np.mean(tail**2)))
     return times
