@@ -99,62 +99,61 @@ in the unit.
      - Registers
      - Worst slack (ps)
    * - ``ag_apb_bridge``
-     - 349
-     - 98
-     - 6,795.0 (``pclk``)
+     - 319
+     - 100
+     - 6,810.3 (``pclk``)
    * - ``ag_regs``
-     - 13,219
+     - 13,606
      - 2,340
-     - 834.9
+     - 882.8
    * - ``ag_cond``
-     - 4,163
+     - 4,176
      - 329
-     - 1,257.9
+     - 1,208.1
    * - ``ag_tr``
-     - 21,187
-     - 870
-     - 633.4
+     - 20,773
+     - 882
+     - 648.1
    * - ``ag_eq``
-     - 64,335
-     - 4,187
-     - 847.8
+     - 66,092
+     - 4,331
+     - 840.4
    * - ``ag_lvl``
-     - 13,678
-     - 697
-     - 738.9
+     - 14,334
+     - 830
+     - 628.5
    * - ``ag_vit``
-     - 23,422
+     - 22,444
      - 1,243
-     - 1,089.3
+     - 1,099.5
    * - ``ag_out``
      - 152
      - 27
-     - 1,673.6
+     - 1,674.1
    * - top level
      - 10
      - 4
-     - 1,560.5
+     - 1,594.1
    * - Total
-     - 140,515
+     - 141,906
      -
-     - 633.4
+     - 628.5
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,105.8 ps of slack. Since the retiming of the sync detector (see Layout)
-the worst path of the design is in the loop filter of ``ag_tr``, from the
-last step register of a fine-event correction (``tr_q2_q``) into the
-integrator (``tr_intg_q``), with 633.4 ps. The worst path of ``ag_lvl`` runs from the
-registered gain of stage 3 into a level accumulator (738.9 ps). The coefficient
-accumulators of ``ag_eq`` subtract both scaled updates before the marker
-of the input word picks one, so the marker only drives the last
+1,111.3 ps of slack. The worst path of the design runs in ``ag_lvl``, from
+the registered gain of stage 3 into a level accumulator, with 628.5 ps.
+The worst path of ``ag_tr`` runs from a registered pair distance of the run
+tracker into the registered growth of the sync detector (648.1 ps). The
+coefficient accumulators of ``ag_eq`` subtract both scaled updates before
+the marker of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
-(847.8 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
-has 834.9 ps.
+(840.4 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
+has 882.8 ps.
 
 The requirements set no cell budget, so the counts are reported only.
-``ag_eq`` grew from 27,153 cells (the FIR alone) to 64,335 with the LMS.
+``ag_eq`` holds 27,153 cells of FIR and 66,092 in all with the LMS.
 Its 4,187 registers include the one conditioned line of 29 words and the
 one equalized line of 25 words that the gaps of variant A need. Both loops
 and the filter read these lines, and both loops read one bundle FIFO, so
@@ -256,37 +255,37 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
      - Registers
      - Worst slack (ps)
    * - ``ag_apb_bridge``
-     - 349
-     - 98
-     - 6,795.0 (``pclk``)
+     - 319
+     - 100
+     - 6,810.3 (``pclk``)
    * - ``ag_regs``
-     - 13,351
+     - 13,549
      - 2,340
-     - 867.8
+     - 856.8
    * - ``ag_interp``
-     - 9,981
+     - 9,959
      - 421
-     - 762.8
+     - 704.0
    * - ``ag_cond``
-     - 4,163
+     - 4,176
      - 329
-     - 1,257.9
+     - 1,208.1
    * - ``ag_tr``
-     - 20,060
-     - 892
-     - 714.7
+     - 20,958
+     - 904
+     - 767.2
    * - ``ag_eq``
-     - 64,335
-     - 4,187
-     - 881.2
+     - 66,092
+     - 4,331
+     - 815.1
    * - ``ag_lvl``
-     - 13,678
-     - 697
-     - 738.9
+     - 14,334
+     - 830
+     - 639.0
    * - ``ag_vit``
-     - 22,101
+     - 24,642
      - 1,243
-     - 1,104.4
+     - 1,095.0
    * - ``ag_out``
      - 555
      - 98
@@ -294,17 +293,17 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,594.1
+     - 1,567.1
    * - Total
-     - 148,597
+     - 154,608
      -
-     - 714.7
+     - 639.0
 
-The worst path is in the sync detector of ``ag_tr``, from the reference
-time into a registered span of the cross-window rule (714.7 ps of slack).
-The worst path into ``ag_interp`` starts at the NCO step register of
-``ag_tr`` and ends at the NCO phase register, with 762.8 ps. The ACS loop
-has 1,104.8 ps of slack. ``ag_out``
+The worst path runs in ``ag_lvl``, as in variant S (639.0 ps of slack).
+In ``ag_tr`` it runs from the reference time into the registered span of
+the sync detector (767.2 ps). The worst path into ``ag_interp`` starts at
+the NCO step register of ``ag_tr`` and ends at the NCO phase register, with
+704.0 ps. The ACS loop has 1,104.0 ps of slack. ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.

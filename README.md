@@ -137,8 +137,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep of 600 lock runs and 300 relock runs found none off centre, and one variant A relock came too late to measure | `make test-model-targets` |
 | Bit offset after lock in the testbench, D = 3 without an alignment search, against the channel's own bits, LMS on from reset, from ±4% at random start points | every run | 8 of 8 in S at 1.6 Gbit/s (0.77% to 1.31% errors at D = 3) and 8 of 8 in A at 1.55 Gbit/s (0.75% to 1.15%) | `make test-lock_d3`, `test-va_lock_d3` |
 | No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random start points | every run | S: 7 of 8 (0.8 Gbit/s -4% and 1.6 Gbit/s ±4%; seed 12704 at +4% slips 11 bits under phase lock, known issues). A with the first sync wiped out at 0.8 Gbit/s -4%, and at 1.55 Gbit/s -4%: no slip in 6 runs, 5 of 6 in time (seed 9002 locks at bit 8,999) | `make test-lock_slip_random`, `test-va_lock_slip_wiped` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +672 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +715 ps; A +624 ps, in `ag_lvl`, with `ag_tr` at +769 ps; ACS loop +1,116 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
-| Cells | none set | 141,797 in variant S (`ag_eq` 64,335, `ag_vit` 24,442, `ag_tr` 21,099, `ag_lvl` 14,028, `ag_regs` 13,219, `ag_cond` 4,163) and 152,834 in variant A (`ag_vit` 24,642, `ag_tr` 21,107, `ag_interp` 10,226) | `make synth`, `make synth-a` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +629 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +648 ps; A +639 ps, in `ag_lvl`, with `ag_tr` at +767 ps; ACS loop +1,111 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
+| Cells | none set | 141,906 in variant S (`ag_eq` 66,092, `ag_vit` 22,444, `ag_tr` 20,773, `ag_lvl` 14,334, `ag_regs` 13,606, `ag_cond` 4,176) and 154,608 in variant A (`ag_vit` 24,642, `ag_tr` 20,958, `ag_interp` 9,959) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | `ag_cond` 4,286 cells, 509 µm², setup +896 ps (WC) and +1,294 ps (BC), hold +34 ps and +32 ps, laid out with the first version of the SDC; `ag_out` 199 cells (597 in variant A), setup +1,207 ps and +1,325 ps, hold +62 ps and +42 ps; `ag_apb_bridge` 539 cells, setup +7,730 ps and +7,885 ps, hold +64 ps and +29 ps; `ag_interp` 9,810 cells, 1,164 µm², setup +303 ps and +1,170 ps, hold +42 ps and +28 ps; `ag_lvl` 13,196 cells, 1,605 µm², setup +312 ps and +1,401 ps, hold +38 ps and +31 ps; `ag_regs` 15,551 cells, 2,067 µm², setup +913 ps and +1,439 ps, hold +47 ps and +28 ps; `ag_eq_fir` 27,795 cells, 3,464 µm², setup +843 ps and +1,418 ps, hold +64 ps and +55 ps; `ag_eq_line` 7,156 cells, 1,177 µm², setup +774 ps and +1,117 ps, hold +55 ps and +50 ps; `ag_eq_grad` 17,171 cells, 1,988 µm², setup +575 ps and +1,299 ps, hold +64 ps and +42 ps; `ag_eq_lms` 13,000 cells, 1,660 µm², setup +415 ps and +924 ps, hold +41 ps and +49 ps; `ag_tr` 20,975 cells, 2,440 µm², setup +336 ps and +1,424 ps, hold +52 ps and +37 ps; `ag_tr_a` 20,419 cells, 2,395 µm², setup +313 ps and +1,405 ps, hold +49 ps and +35 ps; `ag_regs_a` 15,572 cells, 2,047 µm², setup +931 ps and +1,434 ps, hold +43 ps and +31 ps; `ag_vit` 23,593 cells, 3,076 µm², setup +703 ps and +1,596 ps, hold +62 ps and +30 ps. Every net routed and no DRC violation in any of the 15 runs | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the present netlists of both variants: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model, and `va_e2e_800` (A) passes, 3,653 beats and 9,660 DCO words compared; every listed control output is known for 512 cycles after a reset from X in both variants | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.4% of lines, 98.4% of branches over the passing runs, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
