@@ -382,15 +382,14 @@ Results
 ~~~~~~~
 
 The table gives the figures that ``syn/pnr/check.tcl`` printed for each
-unit that went through the whole flow. Cells and area leave out taps and
-fillers and include the buffers, hold cells and clock tree that the flow
-added. Slack is in picoseconds. The ``ag_out``, ``ag_out_a``,
-``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_eq_fir``,
-``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a``,
-``ag_regs_a`` and ``ag_vit`` rows come from ``make pnr UNIT=<unit>``. The ``ag_cond``
-row comes from the same flow run with the first version of the
-constraints, which times a unit with one clock exactly as the present one
-does, followed by the same check.
+unit. Cells and area leave out taps and fillers and include the buffers,
+hold cells and clock tree that the flow added. Slack is in picoseconds.
+The rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs`` and ``ag_regs_a`` come from ``make pnr UNIT=<unit>`` on the present RTL and
+constraints, which time the release of the synchronized resets, so they
+give recovery and removal slack. The rows of ``ag_eq_fir``, ``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a`` and ``ag_vit`` come from earlier runs
+of the flow with a false path on the reset ports, so recovery and removal
+were not timed there, and they are not a sign-off of the present design
+(README, Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -400,89 +399,126 @@ does, followed by the same check.
      - Area (um2)
      - Setup WC
      - Hold WC
+     - Recovery WC
+     - Removal WC
      - Setup BC
      - Hold BC
+     - Recovery BC
+     - Removal BC
      - Routed nets
      - DRC
      - Check
+
    * - ``ag_cond``
-     - 4,286
-     - 509.4
-     - 896.4
-     - 34.2
-     - 1,294.2
-     - 32.4
-     - 4,358
+     - 4,292
+     - 510.0
+     - 826.5
+     - 29.6
+     - 1,451.1
+     - 42.5
+     - 1,340.0
+     - 32.5
+     - 1,690.5
+     - 82.7
+     - 4,364
      - 0
      - pass
    * - ``ag_out``
      - 199
      - 23.3
      - 1,207.0
-     - 62.4
+     - 62.1
+     - 1,891.5
+     - 62.1
      - 1,324.6
      - 42.1
+     - 1,890.8
+     - 89.3
      - 210
      - 0
      - pass
    * - ``ag_out_a``
-     - 597
+     - 598
      - 79.7
-     - 1,195.7
-     - 65.7
+     - 1,196.4
+     - 44.3
+     - 1,810.8
+     - 44.3
      - 1,313.9
      - 37.9
-     - 602
+     - 1,857.7
+     - 81.6
+     - 603
      - 0
      - pass
    * - ``ag_apb_bridge``
-     - 539
-     - 70.6
-     - 7,729.7
-     - 64.0
-     - 7,884.9
-     - 29.4
-     - 621
+     - 546
+     - 71.3
+     - 7,723.7
+     - 67.1
+     - 7,854.8
+     - 424.1
+     - 7,872.4
+     - 30.6
+     - 7,946.2
+     - 462.2
+     - 629
      - 0
      - pass
    * - ``ag_interp``
-     - 9,810
-     - 1,164.3
-     - 302.5
-     - 42.4
-     - 1,170.4
-     - 28.1
-     - 9,864
+     - 9,795
+     - 1,162.2
+     - 301.7
+     - 39.6
+     - 1,667.0
+     - 46.4
+     - 1,171.0
+     - 27.9
+     - 1,788.2
+     - 71.3
+     - 9,850
      - 0
      - pass
    * - ``ag_lvl``
-     - 13,196
-     - 1,605.0
-     - 312.0
-     - 38.2
-     - 1,400.5
-     - 31.0
-     - 13,348
+     - 14,666
+     - 1,778.3
+     - 269.9
+     - 39.9
+     - 1,476.5
+     - 43.0
+     - 1,394.0
+     - 27.0
+     - 1,686.8
+     - 60.2
+     - 14,813
      - 0
      - pass
    * - ``ag_regs``
-     - 15,551
-     - 2,067.3
-     - 913.4
-     - 46.5
-     - 1,439.2
-     - 28.0
-     - 15,803
+     - 15,908
+     - 2,075.5
+     - 883.5
+     - 48.4
+     - 1,316.7
+     - 57.3
+     - 1,503.2
+     - 29.2
+     - 1,618.9
+     - 74.3
+     - 16,161
      - 0
      - pass
-   * - ``ag_eq_line``
-     - 7,156
-     - 1,176.7
-     - 773.6
-     - 54.7
-     - 1,117.3
-     - 49.9
-     - 7,147
+   * - ``ag_regs_a``
+     - 15,964
+     - 2,082.7
+     - 907.3
+     - 47.2
+     - 1,317.7
+     - 58.6
+     - 1,448.7
+     - 30.9
+     - 1,595.2
+     - 71.3
+     - 16,219
      - 0
      - pass
    * - ``ag_eq_fir``
@@ -490,92 +526,104 @@ does, followed by the same check.
      - 3,464.0
      - 843.0
      - 63.8
+     - not timed
+     - not timed
      - 1,417.6
      - 55.3
+     - not timed
+     - not timed
      - 27,944
      - 0
-     - pass
-   * - ``ag_eq_lms``
-     - 13,000
-     - 1,659.9
-     - 414.5
-     - 41.3
-     - 924.2
-     - 48.6
-     - 13,233
+     - earlier run
+   * - ``ag_eq_line``
+     - 7,156
+     - 1,176.7
+     - 773.6
+     - 54.7
+     - not timed
+     - not timed
+     - 1,117.3
+     - 49.9
+     - not timed
+     - not timed
+     - 7,147
      - 0
-     - pass
+     - earlier run
    * - ``ag_eq_grad``
      - 17,171
      - 1,987.9
      - 575.2
      - 63.8
+     - not timed
+     - not timed
      - 1,299.2
      - 41.7
+     - not timed
+     - not timed
      - 17,436
      - 0
-     - pass
+     - earlier run
+   * - ``ag_eq_lms``
+     - 13,000
+     - 1,659.9
+     - 414.5
+     - 41.3
+     - not timed
+     - not timed
+     - 924.2
+     - 48.6
+     - not timed
+     - not timed
+     - 13,233
+     - 0
+     - earlier run
    * - ``ag_tr``
      - 20,975
      - 2,440.2
      - 335.8
      - 51.5
+     - not timed
+     - not timed
      - 1,423.8
      - 36.9
+     - not timed
+     - not timed
      - 21,085
      - 0
-     - pass
+     - earlier run
    * - ``ag_tr_a``
      - 20,419
      - 2,395.2
      - 312.7
      - 48.5
+     - not timed
+     - not timed
      - 1,405.4
      - 35.2
+     - not timed
+     - not timed
      - 20,515
      - 0
-     - pass
-   * - ``ag_regs_a``
-     - 15,572
-     - 2,047.4
-     - 930.8
-     - 43.4
-     - 1,434.1
-     - 30.7
-     - 15,829
-     - 0
-     - pass
+     - earlier run
    * - ``ag_vit``
      - 23,593
      - 3,075.8
      - 703.0
      - 61.7
+     - not timed
+     - not timed
      - 1,596.0
      - 29.7
+     - not timed
+     - not timed
      - 23,688
      - 0
-     - pass
+     - earlier run
 
-Every one of the 15 runs has passed, so the layout sign-off that the
-specification asks for stands for the whole design, unit by unit. The RTL of every laid-out unit is unchanged since its run, except
-``ag_regs``, whose access side moved into the new module
-``ag_regs_access`` after its layout. We checked that split with eqy on
-``ag_regs`` before and after, flattened, in both variants, and every one
-of the 3,443 partitions was proved equivalent, so the figures of
-``ag_regs`` stand. The eqy script was not kept in the repository.
-
-A first run of ``ag_tr``, on the RTL before the retiming below, was
-stopped in global routing. Its worst setup slack at the slow corner was
-+371 ps after floorplan, +25 ps after placement and +10 ps after clock
-tree synthesis, on the path from the best distance of the sync window
-(``tr_bdist_q``) through the fine-event decision to the sum of the score
-block (``tr_bsum_q``). The second run, on the present RTL, passed. Its
-worst setup slack at the slow corner was +659 ps after floorplan, +375 ps
-after placement, +363 ps after clock tree synthesis and +336 ps after
-routing, on the path from the reference time of ``ag_tr_sync`` into a
-registered span of the cross-window rule in ``ag_tr_window``. The first
-run of ``ag_tr_a`` passed with +725 ps after floorplan and +313 ps after
-routing, on the path from the reference time into another of those spans.
+Every present run routed every net with no DRC violation and met setup,
+hold, recovery and removal at both corners. The flow buffers each reset
+port into a tree. The worst recovery slack of a unit lies between 1,317 and
+7,946 ps, and the worst removal slack between 42 and 462 ps.
 
 Retiming of the sync detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
