@@ -147,7 +147,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
-| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43), 1 waived (M24). M31 names `va_lock_800`, because `va_e2e_800` never reaches the phase lock under which the equalizer now adapts, and M31 survived it | `make mutants` |
+| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | In the last `.ci/run`, 31 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M31 survived `va_e2e_800`, which never reaches the phase lock under which the equalizer now adapts. Its row now names `va_lock_800`, which failed on M31 applied to a copy of the RTL in a separate run; the mutant script has not run that row since | `make mutants` |
 | Wall time of `make lint test elab` | about 10 minutes | 795 s on 8 cores from a clean clone with an empty HOME, with `make synth-a` and two layouts of units below 20,000 cells beside it | `.ci/run` |
 | Wall time of the whole CI run | about 30 minutes | 1,700 s in the same run, with `make mutants` failing on M31 under its earlier test (every other step passing, the four listed tests failing as known issues) | `.ci/run` |
 
