@@ -120,8 +120,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.094e-2 against 1.088e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.193e-2 against 1.175e-2 (1.02x), no slip in either | `make ber-fixed` |
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.96e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
-| The same at 1.2 Gbit/s | within 1.5x of the twin | 3.77e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
-| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.75e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
+| The same at 1.2 Gbit/s | within 1.5x of the twin | 3.78e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
+| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.73e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same, variant A in the bit-exact model, from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits | every run | 60 of 60 at each of 0.8, 1.2 and 1.55 Gbit/s, and 60 of 60 at 1.2 Gbit/s with the extreme asymmetry, no slip under set flags | model sweep outside CI (timing notes, Sweep outside the test lists) |
@@ -147,7 +147,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
-| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | In the last `.ci/run`, 31 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M31 survived `va_e2e_800`, which never reaches the phase lock under which the equalizer now adapts. Its row now names `va_lock_800`, which failed on M31 applied to a copy of the RTL in a separate run; the mutant script has not run that row since | `make mutants` |
+| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M31 survived `va_e2e_800` in the last `.ci/run`, because that test never reaches the phase lock under which the equalizer now adapts, so its row names `va_lock_800`, which kills it (`make mutants MUTANT_UNITS=eq`, 7 of 7 rows) | `make mutants` |
 | Wall time of `make lint test elab` | about 10 minutes | 795 s on 8 cores from a clean clone with an empty HOME, with `make synth-a` and two layouts of units below 20,000 cells beside it | `.ci/run` |
 | Wall time of the whole CI run | about 30 minutes | 1,700 s in the same run, with `make mutants` failing on M31 under its earlier test (every other step passing, the four listed tests failing as known issues) | `.ci/run` |
 
