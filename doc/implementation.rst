@@ -384,9 +384,9 @@ Results
 The table gives the figures that ``syn/pnr/check.tcl`` printed for each
 unit. Cells and area leave out taps and fillers and include the buffers,
 hold cells and clock tree that the flow added. Slack is in picoseconds.
-The rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs`` and ``ag_regs_a`` come from ``make pnr UNIT=<unit>`` on the present RTL and
+The rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_regs_a``, ``ag_eq_line``, ``ag_eq_grad`` and ``ag_eq_lms`` come from ``make pnr UNIT=<unit>`` on the present RTL and
 constraints, which time the release of the synchronized resets, so they
-give recovery and removal slack. The rows of ``ag_eq_fir``, ``ag_eq_line``, ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a`` and ``ag_vit`` come from earlier runs
+give recovery and removal slack. The rows of ``ag_eq_fir``, ``ag_tr``, ``ag_tr_a`` and ``ag_vit`` come from earlier runs
 of the flow with a false path on the reset ports, so recovery and removal
 were not timed there, and they are not a sign-off of the present design
 (README, Known issues).
@@ -536,47 +536,47 @@ were not timed there, and they are not a sign-off of the present design
      - 0
      - earlier run
    * - ``ag_eq_line``
-     - 7,156
-     - 1,176.7
-     - 773.6
-     - 54.7
-     - not timed
-     - not timed
-     - 1,117.3
-     - 49.9
-     - not timed
-     - not timed
-     - 7,147
+     - 7,250
+     - 1,190.2
+     - 916.2
+     - 37.9
+     - 1,890.8
+     - 42.0
+     - 1,182.2
+     - 37.6
+     - 1,899.0
+     - 69.3
+     - 7,242
      - 0
-     - earlier run
+     - pass
    * - ``ag_eq_grad``
-     - 17,171
-     - 1,987.9
-     - 575.2
-     - 63.8
-     - not timed
-     - not timed
-     - 1,299.2
-     - 41.7
-     - not timed
-     - not timed
-     - 17,436
+     - 17,747
+     - 2,056.1
+     - 532.5
+     - 70.8
+     - 1,871.2
+     - 90.9
+     - 1,279.5
+     - 35.5
+     - 1,892.1
+     - 86.6
+     - 18,012
      - 0
-     - earlier run
+     - pass
    * - ``ag_eq_lms``
-     - 13,000
-     - 1,659.9
-     - 414.5
-     - 41.3
-     - not timed
-     - not timed
-     - 924.2
-     - 48.6
-     - not timed
-     - not timed
-     - 13,233
+     - 14,155
+     - 1,806.4
+     - 311.7
+     - 46.5
+     - 1,618.8
+     - 61.8
+     - 885.8
+     - 35.2
+     - 1,750.6
+     - 74.4
+     - 14,383
      - 0
-     - earlier run
+     - pass
    * - ``ag_tr``
      - 20,975
      - 2,440.2
