@@ -170,7 +170,7 @@ any other failure, and also when a listed check passes.
 - Variant A can still slip bits while both lock flags are set after a false frequency lock when the first sync after the enable is lost. In the model, seed 33040 at 0.8 Gbit/s -4% with that sync wiped out and 900 bits at 25% amplitude from bit 14,000 (`wiped_800-seed33040-minus4-dropout`) gets a cross-window confirmation on candidates that are not both syncs, with a fine event of -377 eighths where the channel needs about +644, and phase lock stands over 67 slips until three missed syncs clear frequency lock. Seed 37116 at 1.55 Gbit/s -4% (`wiped_1550-seed37116-minus4`) takes a data pair as the reference that fits the span of the next sync to 7.7 eighths, within TOTAL_TOL, and 47 bits slip under the flags before the strike rule clears phase lock. This is data passed as good. Design review R55 and R56 remove every other slip under set flags that the model sweeps found (timing notes, Sweep outside the test lists), but a data pair can still pass both checks by chance. The same happens in variant S: seed 42000 at 1.2 Gbit/s -4% with the first sync wiped out slips 395 bits under the flags in the model, with and without R56.
 - With the first sync after the enable wiped out, variant A misses the 8,000-bit lock in 18 of 120 model runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 11 of 60 at 1.2 Gbit/s ±4% (one not locked at 16,000 bits) and 15 of 60 at 1.55 Gbit/s -4%, from random start points with enable at edges 25 to 50. The lost sync costs at least a frame, and a first search window that accepts a data pair in its place costs one or two more. The named case `wiped_800-seed30110-minus4` locks at bit 10,567 without a slip. Without a wiped sync every model run from random start points locked within 8,000 bits (60 of 60 at each rate), but those figures are from the model, not the testbench.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
-- `make pnr` has not been run on the present RTL and constraints for `ag_eq_fir`, `ag_vit`, `ag_tr` and `ag_tr_a`. The constraints now time the release of the synchronized resets of every unit, and the earlier runs of these units, whose figures the implementation notes keep, had a false path on the reset ports, so their recovery and removal slack is unknown. The RTL of `ag_vit` and `ag_eq_fir` is unchanged since those runs. `ag_tr` and `ag_tr_a` changed with design review R53, R55 and R56 (word error clip, `settle` and reference check). The layout sign-off of the design therefore does not stand for these units.
+- `make pnr` has not been run on the present RTL and constraints for `ag_eq_fir`, `ag_vit`, `ag_tr` and `ag_tr_a`. The constraints time the release of the synchronized resets of every unit, and the earlier runs of these units, whose figures the implementation notes keep, had a false path on the reset ports, so their recovery and removal slack is unknown. The RTL of `ag_vit` and `ag_eq_fir` is unchanged since those runs. `ag_tr` and `ag_tr_a` changed with design review R53, R55 and R56 (word error clip, `settle` and reference check). The layout sign-off of the design therefore does not stand for these units.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
