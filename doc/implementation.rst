@@ -383,13 +383,16 @@ Results
 
 The table gives the figures that ``syn/pnr/check.tcl`` printed for each
 unit. Cells and area leave out taps and fillers and include the buffers,
-hold cells and clock tree that the flow added. Slack is in picoseconds.
-The rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``, ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_regs_a``, ``ag_eq_line``, ``ag_eq_grad`` and ``ag_eq_lms`` come from ``make pnr UNIT=<unit>`` on the present RTL and
-constraints, which time the release of the synchronized resets, so they
-give recovery and removal slack. The rows of ``ag_eq_fir``, ``ag_tr``, ``ag_tr_a`` and ``ag_vit`` come from earlier runs
-of the flow with a false path on the reset ports, so recovery and removal
-were not timed there, and they are not a sign-off of the present design
-(README, Known issues).
+hold cells and clock tree that the flow added. Slack is in picoseconds. The
+rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``,
+``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_regs_a``, ``ag_eq_line``,
+``ag_eq_grad``, ``ag_eq_lms`` and ``ag_tr`` come from ``make pnr
+UNIT=<unit>`` on the present RTL and constraints, which time the release of
+the synchronized resets, so they give recovery and removal slack. The rows
+of ``ag_eq_fir``, ``ag_tr_a`` and ``ag_vit`` come from earlier runs of the
+flow with a false path on the reset ports, so recovery and removal were not
+timed there, and they are not a sign-off of the present design (README,
+Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -578,19 +581,19 @@ were not timed there, and they are not a sign-off of the present design
      - 0
      - pass
    * - ``ag_tr``
-     - 20,975
-     - 2,440.2
-     - 335.8
-     - 51.5
-     - not timed
-     - not timed
-     - 1,423.8
-     - 36.9
-     - not timed
-     - not timed
-     - 21,085
+     - 21,867
+     - 2,546.3
+     - 362.5
+     - 47.1
+     - 1,445.3
+     - 60.9
+     - 1,444.0
+     - 36.6
+     - 1,666.3
+     - 72.1
+     - 21,974
      - 0
-     - earlier run
+     - pass
    * - ``ag_tr_a``
      - 20,419
      - 2,395.2
