@@ -386,12 +386,12 @@ unit. Cells and area leave out taps and fillers and include the buffers,
 hold cells and clock tree that the flow added. Slack is in picoseconds. The
 rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``,
 ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_regs_a``, ``ag_eq_line``,
-``ag_eq_grad``, ``ag_eq_lms`` and ``ag_tr`` come from ``make pnr
-UNIT=<unit>`` on the present RTL and constraints, which time the release of
-the synchronized resets, so they give recovery and removal slack. The rows
-of ``ag_eq_fir``, ``ag_tr_a`` and ``ag_vit`` come from earlier runs of the
-flow with a false path on the reset ports, so recovery and removal were not
-timed there, and they are not a sign-off of the present design (README,
+``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr`` and ``ag_tr_a`` come from ``make
+pnr UNIT=<unit>`` on the present RTL and constraints, which time the
+release of the synchronized resets, so they give recovery and removal
+slack. The rows of ``ag_eq_fir`` and ``ag_vit`` come from earlier runs of
+the flow with a false path on the reset ports, so recovery and removal were
+not timed there, and they are not a sign-off of the present design (README,
 Known issues).
 
 .. list-table::
@@ -595,19 +595,19 @@ Known issues).
      - 0
      - pass
    * - ``ag_tr_a``
-     - 20,419
-     - 2,395.2
-     - 312.7
-     - 48.5
-     - not timed
-     - not timed
-     - 1,405.4
-     - 35.2
-     - not timed
-     - not timed
-     - 20,515
+     - 20,836
+     - 2,449.4
+     - 416.7
+     - 44.7
+     - 1,441.3
+     - 44.7
+     - 1,452.9
+     - 34.4
+     - 1,672.3
+     - 68.1
+     - 20,932
      - 0
-     - earlier run
+     - pass
    * - ``ag_vit``
      - 23,593
      - 3,075.8
