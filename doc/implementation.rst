@@ -386,12 +386,12 @@ unit. Cells and area leave out taps and fillers and include the buffers,
 hold cells and clock tree that the flow added. Slack is in picoseconds. The
 rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``,
 ``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_regs_a``, ``ag_eq_line``,
-``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr`` and ``ag_tr_a`` come from ``make
-pnr UNIT=<unit>`` on the present RTL and constraints, which time the
-release of the synchronized resets, so they give recovery and removal
-slack. The rows of ``ag_eq_fir`` and ``ag_vit`` come from earlier runs of
-the flow with a false path on the reset ports, so recovery and removal were
-not timed there, and they are not a sign-off of the present design (README,
+``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a`` and ``ag_vit`` come
+from ``make pnr UNIT=<unit>`` on the present RTL and constraints, which
+time the release of the synchronized resets, so they give recovery and
+removal slack. The rows of ``ag_eq_fir`` come from earlier runs of the flow
+with a false path on the reset ports, so recovery and removal were not
+timed there, and they are not a sign-off of the present design (README,
 Known issues).
 
 .. list-table::
@@ -609,19 +609,19 @@ Known issues).
      - 0
      - pass
    * - ``ag_vit``
-     - 23,593
-     - 3,075.8
-     - 703.0
-     - 61.7
-     - not timed
-     - not timed
-     - 1,596.0
-     - 29.7
-     - not timed
-     - not timed
-     - 23,688
+     - 23,648
+     - 3,081.1
+     - 702.7
+     - 62.2
+     - 1,869.0
+     - 62.2
+     - 1,570.2
+     - 30.5
+     - 1,888.6
+     - 66.7
+     - 23,747
      - 0
-     - earlier run
+     - pass
 
 Every present run routed every net with no DRC violation and met setup,
 hold, recovery and removal at both corners. The flow buffers each reset
