@@ -389,7 +389,7 @@ rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``,
 ``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a`` and ``ag_vit`` come
 from ``make pnr UNIT=<unit>`` on the present RTL and constraints, which
 time the release of the synchronized resets, so they give recovery and
-removal slack. The rows of ``ag_eq_fir`` come from earlier runs of the flow
+removal slack. The row of ``ag_eq_fir`` comes from an earlier run of the flow
 with a false path on the reset ports, so recovery and removal were not
 timed there, and they are not a sign-off of the present design (README,
 Known issues).
