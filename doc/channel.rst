@@ -56,7 +56,7 @@ Optical readout
 ---------------
 
 We use the trigonometric MTF of "A Study on PRML Method for the High Speed
-DVD System" (Lee, Chung), section II, in its standard form:
+DVD System" (Lee, Chung), section II, in its standard form::
 
    H(f) = (2/π)·[arccos(f/fc) - (f/fc)·sqrt(1 - (f/fc)²)] for |f| < fc,
    and 0 above,
@@ -64,7 +64,7 @@ DVD System" (Lee, Chung), section II, in its standard form:
 with fc·T = 0.3127 (NA 0.85, 405 nm, 74.5 nm channel bit).
 
 - The line spread function h(x) is the inverse transform of H. It is
-  weighted with cos²(πx/64) over |x| < 32 and scaled to unit area. The
+  weighted with cos²(πx/64) over ``|x| < 32`` and scaled to unit area. The
   unweighted function decays only as 1/x², so without the window every edge
   would reach arbitrarily far. The window changes H only below about
   1/32T, where the DC and asymmetry loops work anyway.
@@ -369,7 +369,7 @@ block. Everything behind the ADC is real-valued:
 
 - the DC and asymmetry loops keep real accumulators and do not saturate;
 - the prefilter does not floor, and a crossing fraction is the exact
-  ratio |a|/(|a| + |b|) instead of the nearest eighth;
+  ratio ``|a|/(|a| + |b|)`` instead of the nearest eighth;
 - pair totals, their reference points and the sync timing keep real
   distances, ``dev`` takes the exact slope 144/15456 in place of
   611/65536 in a tracking window and 1/128 in the cross-window rule, the
