@@ -122,21 +122,21 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.96e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
 | The same at 1.2 Gbit/s | within 1.5x of the twin | 3.78e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
 | The same at 0.8 Gbit/s | within 1.5x of the twin | 9.73e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
-| Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938), 40 of 40 at 0.8 Gbit/s, no bit slip after lock in any run | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
+| Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 8,938) and 40 of 40 at 0.8 Gbit/s. No run slips a bit after its first locked beat, though seed 409 is watched for only 1,288 bits | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
 | The same, variant A in the bit-exact model, from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits | every run | 60 of 60 at each of 0.8, 1.2 and 1.55 Gbit/s, and 60 of 60 at 1.2 Gbit/s with the extreme asymmetry, no slip under set flags | model sweep outside CI (timing notes, Sweep outside the test lists) |
-| The same with the first sync after the enable wiped out (30 bits at zero amplitude), variant A in the model | every run | 102 of 120 at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 49 of 60 at 1.2 Gbit/s ±4% and 45 of 60 at 1.55 Gbit/s -4% (known issues); no slip under set flags in these 240 runs | `test-model-targets` (40 runs at 0.8 Gbit/s, slips counted from phase lock), model sweep outside CI |
+| The same with the first sync after the enable wiped out (30 bits at zero amplitude), variant A in the model | every run | In time in 102 of 120 runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 49 of 60 at 1.2 Gbit/s ±4% and 45 of 60 at 1.55 Gbit/s -4%, so 18, 11 and 15 runs are late (known issues). No slip under set flags in these 240 runs | model sweep outside CI (timing notes, Sweep outside the test lists). `make test-model-targets` checks 40 such runs at 0.8 Gbit/s -4% for slips from phase lock only, and none slips |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start`, `test-va_lock_random_start` |
 | The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
-| The same with extreme asymmetry, and after a 2,000-bit blank (counted from its end) | every run | every run in both variants, though in S the first lock of seed 1903 at +4%, before the blank, comes at bit 9,755 (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
+| The same with extreme asymmetry, and after a 2,000-bit blank (counted from its end) | every run | In S 8 of 8 with asymmetry (1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.6 Gbit/s), in A 12 of 12 with asymmetry (1.55, 1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.2 Gbit/s). In S the first lock of seed 1903 at +4%, before a blank placed after lock, comes at bit 9,755, which the test does not bound (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 20 of 20 (S, 1.6 Gbit/s), 20 of 20 (A, 1.2 Gbit/s) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | The same from a start point at which the cross-window rule takes the runner-up of the second search window, 1.6 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 5,006 | `make test-lock_cross_window` |
-| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step for either sign (timing notes), relock within 8,000 bits | every run in S, 10 of 10 in A | `make test-slip`, `test-va_slip` |
+| Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step for either sign (timing notes), relock within 8,000 bits | 8 of 8 in S (1.6 Gbit/s), 10 of 10 in A (1.2 and 1.55 Gbit/s) | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
-| Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep of 600 lock runs and 300 relock runs found none off centre, and one variant A relock came too late to measure | `make test-model-targets` |
+| Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep found none off centre in 600 lock runs and 311 relock runs, and one more variant A relock came too late to measure | `make test-model-targets`, and the model sweep outside CI (adaptation notes, Experiments) |
 | Bit offset after lock in the testbench, D = 3 without an alignment search, against the channel's own bits, LMS on from reset, from ±4% at random start points | every run | 8 of 8 in S at 1.6 Gbit/s (0.77% to 1.31% errors at D = 3) and 8 of 8 in A at 1.55 Gbit/s (0.75% to 1.15%) | `make test-lock_d3`, `test-va_lock_d3` |
-| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random start points | every run | S: 7 of 8 (0.8 Gbit/s -4% and 1.6 Gbit/s ±4%; seed 12704 at +4% slips 11 bits under phase lock, known issues). A with the first sync wiped out at 0.8 Gbit/s -4%, and at 1.55 Gbit/s -4%: no slip in 6 runs, 5 of 6 in time (seed 9002 locks at bit 8,999) | `make test-lock_slip_random`, `test-va_lock_slip_wiped` |
+| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random start points | every run | 7 of 8 in S (four runs at 0.8 Gbit/s -4%, two at 1.6 Gbit/s -4% and two at +4%). Seed 12704 at 1.6 Gbit/s +4% slips 11 bits under phase lock and holds both flags only from bit 10,843 (known issues). 5 of 6 in A. The four runs at 0.8 Gbit/s -4% with the first sync wiped out have no slip, and 3 of them lock in time (seed 9002 locks at bit 8,999). Both runs at 1.55 Gbit/s -4% pass | `make test-lock_slip_random`, `test-va_lock_slip_wiped` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +629 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +648 ps; A +639 ps, in `ag_lvl`, with `ag_tr` at +767 ps; ACS loop +1,111 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 141,906 in variant S (`ag_eq` 66,092, `ag_vit` 22,444, `ag_tr` 20,773, `ag_lvl` 14,334, `ag_regs` 13,606, `ag_cond` 4,176) and 154,608 in variant A (`ag_vit` 24,642, `ag_tr` 20,958, `ag_interp` 9,959) | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 21,867 cells, setup +362 and +1,444 ps, hold +47 and +37 ps, recovery +1,445 and +1,666 ps, removal +61 and +72 ps; `ag_tr_a` 20,836 cells, setup +417 and +1,453 ps, hold +45 and +34 ps, recovery +1,441 and +1,672 ps, removal +45 and +68 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. Every net routed and no DRC violation in these 14 runs. Not run on the present RTL and constraints: `ag_eq_fir` (known issues) | `make pnr UNIT=<unit>` |
