@@ -930,12 +930,11 @@ Decisions
   word's set. The variant A status tests run this check.
 - ``adapt_asym`` takes its target levels from the floating-point twin and
   the recorded bits, not from the bit-exact model, so the target does not
-  share the arithmetic under test. Its first criterion asked for half the
-  errors of the fixed-level run, a margin the test had chosen itself. The
-  requirement asks for adaptation that follows the asymmetry, so the test
-  now asks for fewer errors than the fixed levels together with the
-  levels within 4 codes of the channel's mean per pattern. With seed 21 it
-  measures 268 against 338 and 216 against 284 errors, with every level
+  share the arithmetic under test. The requirement asks for adaptation
+  that follows the asymmetry and sets no margin, so the test asks for
+  fewer errors than the fixed levels together with the levels within 4
+  codes of the channel's mean per pattern. With seed 21 it
+  measures 254 against 340 and 228 against 300 errors, with every level
   within 0.6 codes of its mean (``make test-adapt_asym``).
 - The lock tests accept at most 5% bit errors after lock. The
   specification gives no figure for so short a stretch. In our first runs
