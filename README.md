@@ -162,9 +162,9 @@ any other failure, and also when a listed check passes.
 - `test-lock_1200` waives `lock_1200 seed=409 ppm=+40000 check=lock_time`, `lock_1200 seed=409 ppm=+40000 check=nolock_beats` and `lock_1200 seed=409 ppm=+40000 check=slip_watch`. Lock within 8,000 bits is missed in 1 of 40 runs (seed 409 at +4%). Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), which the rank does not separate, so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The loop corrects exactly the error it is given. The late lock also fails the NOLOCK and slip-watch checks of that run.
 - The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,755, past 8,000 bits, without a slip. The test bounds only the relock after the blank, so it passes. The first tracking window fails `dev` by one eighth (147 eighths at a span of -590), so the fine event comes from the two-frame window (design review R45). The model locks at 9,712 bits.
 - `test-model-targets` waives `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed516-minus4] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed539-minus4] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_random_start_slips_s[random_start_800-seed8095] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30110-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed33040-minus4-dropout] check=lock_slips` and `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_1550-seed37116-minus4] check=lock_slips`. Seven model cases miss: the named case of seed 409 (`test-lock_1200`), for the cause given under its testbench test, the variant S cases of seeds 516, 539 and 8095, which slip under set lock flags, and the variant A wiped-sync cases of seeds 30110 (late), 33040 and 37116 (slips under set flags), for the causes given below.
-- `test-lock_slip_random` waives `lock_slip_random-seed12704-start966081842fs-plus4 check=lock-time` and `lock_slip_random-seed12704-start966081842fs-plus4 check=slips`. At 1.6 Gbit/s +4% (DCO_INIT 15000, enable at edge 38) phase lock rises near bit 7,850 and 11 slips follow under PHASE_LOCK from bit 7,856, with 3.8% wrong bits in beats without NOLOCK, before the lock is lost and both flags stay set only from bit 10,843. This is data passed as good. The bit-exact model gives the same 11 slips. Its first tracking window accepts the 8T-9T pair one run before the sync, which outranks the sync by three sixteenths and passes `dev`, so the first fine event is 68 eighths too large, the next sync corrects it by the misplaced reference and leaves the loop 0.45% off, and one score block of 40 on the slipping loop sets phase lock. Seed 8095 of `test-model-targets` fails by the same rule. A rule that lets a neighbour after `best` within four sixteenths of its rank take its place removed both slips in a model trial of 993 runs and changed only five of them, but it was not taken into the design, because it has not been run on the full sweeps.
+- `test-lock_slip_random` waives `lock_slip_random-seed12704-start966081842fs-plus4 check=lock-time` and `lock_slip_random-seed12704-start966081842fs-plus4 check=slips`. At 1.6 Gbit/s +4% (DCO_INIT 15000, enable at edge 38) phase lock rises near bit 7,850 and 11 slips follow under PHASE_LOCK from bit 7,856, with 3.8% wrong bits in beats without NOLOCK, before the lock is lost and both flags stay set only from bit 10,843. This is data passed as good. The bit-exact model gives the same 11 slips. Its first tracking window accepts the 8T-9T pair one run before the sync, which outranks the sync by three sixteenths and passes `dev`, so the first fine event is 68 eighths too large, the next sync corrects it by the misplaced reference and leaves the loop 0.45% off, and one score block of 40 on the slipping loop sets phase lock. Seed 8095 of `test-model-targets` fails by the same rule. A rule that lets a neighbour after `best` within four sixteenths of its rank take its place removes both slips, but it is not used. It takes the 9T-8T pair after the sync when the 8T run reads long, so in the model target cases seed 408 at 1.2 Gbit/s +4% slips 19 bits under set flags from bit 7,665, and seed 409 at 1.2 Gbit/s +4% and variant A seed 7207 at 1.55 Gbit/s +4% lock late (bits 8,896 and 8,290).
 - `test-va_lock_slip_wiped` waives `va_lock_slip_wiped-seed9002-start2368107697fs-minus4 check=lock-time`. With the first sync after the enable wiped out at 0.8 Gbit/s -4% (NCO_INIT 0x8000), seed 9002 locks at bit 8,999 without a slip, past the 8,000-bit bound (see the wiped-sync shares of variant A below).
-- Two rules of this release cost some runs time to lock, though every listed run still locks in time. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
+- Two rules of this release cost some runs time to lock. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
 - Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Clipping the word error to ±2 from phase lock to the second good sync (design review R53) removed the slips of four of the six sweep runs of R51 (0.8 Gbit/s -4% seeds 519 and 521, 1.2 Gbit/s +4% seeds 521 and 528). Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42) still slip 3 bits each, because a score block passes while the phase walks to a bit edge at the acquisition gains and phase lock rises with the phase there. From a random start, channel seed 8095 at 0.8 Gbit/s +4% slips 5 bits under set flags, because its first fine event exceeds the spacing error by about one run and a score block passes on the slowly slipping loop that this leaves (timing notes, Causes of the late runs). In a model sweep of 960 runs (0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, enable at edges 27, 36 and 45 and once from a random start point, 16,000 bits) the clip took the runs with slips under set flags from 1 to 0, with 1 late run before and after, and in 480 random-start runs at 0.8 and 1.6 Gbit/s 1 run slips (seed 8095) and 3 are late, before and after. The testbench random-start tests `test-lock_random_start` and `test-lock_random_start_1600` (20 runs each) show no slip, and `test-lock_slip_random` has one slipping run of 8 (seed 12704 at 1.6 Gbit/s +4%, above).
 - Variant A can still slip bits while both lock flags are set after a false frequency lock when the first sync after the enable is lost. In the model, seed 33040 at 0.8 Gbit/s -4% with that sync wiped out and 900 bits at 25% amplitude from bit 14,000 (`wiped_800-seed33040-minus4-dropout`) gets a cross-window confirmation on candidates that are not both syncs, with a fine event of -377 eighths where the channel needs about +644, and phase lock stands over 67 slips until three missed syncs clear frequency lock. Seed 37116 at 1.55 Gbit/s -4% (`wiped_1550-seed37116-minus4`) takes a data pair as the reference that fits the span of the next sync to 7.7 eighths, within TOTAL_TOL, and 47 bits slip under the flags before the strike rule clears phase lock. This is data passed as good. Design review R55 and R56 remove every other slip under set flags that the model sweeps found (timing notes, Sweep outside the test lists), but a data pair can still pass both checks by chance. The same happens in variant S: seed 42000 at 1.2 Gbit/s -4% with the first sync wiped out slips 395 bits under the flags in the model, with and without R56.
