@@ -1402,697 +1402,596 @@ way. The lock cases of variant A are in the results below.
 Closed-loop results
 -------------------
 
-We ran the bit-exact loop of these notes in closed loop with the
+The testbench results below are from one run of each make target on the
+present RTL. In those runs every beat and DCO word of the RTL matches the
+bit-exact model, so a miss lies in the rules of these notes and the model
+shows it too. The model runs close the bit-exact loop with the
 conditioning model ahead of it, through the DCO and ADC model of the
 testbench in variant S and through the fixed-rate ADC and the interpolator
-model in variant A. The channel is that of the channel notes at 20 dB with
-the testbench's default asymmetry (0.05 of mark length and of amplitude),
-with PREFILTER = 0 and the reset values above.
+model in variant A. All runs use the channel of the channel notes at 20 dB
+with the default asymmetry of the testbench (0.05 of mark length and of
+amplitude), PREFILTER = 0 and the reset values above. Bits are counted from
+channel edge 0.
 
 Lock
 ~~~~
 
-The runs are the scenarios of the variant S testbench lock tests: channel
-seeds 100 · *s* + *i* with *s* = 3, 4, 5 and *i* = 0 to 19, each at +4%
-and -4%, DCO_INIT at the nominal rate, and a channel that starts with a
-sync at channel edge 0. CTRL.ENABLE rises at edge 36 (the testbench raises
-it 25 to 50 edges after channel edge 0). The runs last 12,000 bits. Lock
-time is counted in channel bits from channel edge 0 to the point after
-which both flags stay set. The harness is ``lock_study`` of the model
-tests, which runs outside CI.
+The lock tests read STATUS at the lock bound, 8,000 bits after channel
+edge 0 or after the end of the burst in the blank tests, and a run is in
+time when both flags are set there. The tests watch the sampling instants
+for slips from the first beat presented without NOLOCK, and variant A
+counts them on the NCO positions of the model. The last column gives the
+bit at which that first locked beat is presented. It follows the lock by
+the sample-to-bit latency, so a run that STATUS shows locked at the bound
+can present its first locked beat after bit 8,000 (seed 1600 at -4% in
+``lock_lost_sync``, bit 8,057). At 1.55 Gbit/s the +4% runs start the NCO
+4% slow on a nominal channel.
 
 .. list-table::
    :header-rows: 1
 
-   * - Rate
-     - Offset
-     - Both flags within 8,000 bits
-     - Median
-     - Slowest
-   * - 1.6 Gbit/s
-     - +4%
-     - 20 of 20
-     - 5,123
-     - 7,267
-   * - 1.6 Gbit/s
-     - -4%
-     - 20 of 20
-     - 4,953
-     - 6,982
-   * - 1.2 Gbit/s
-     - +4%
-     - 20 of 20
-     - 5,124
-     - 5,637
-   * - 1.2 Gbit/s
-     - -4%
-     - 20 of 20
-     - 4,444
-     - 4,957
-   * - 0.8 Gbit/s
-     - +4%
-     - 19 of 20
-     - 5,124
-     - 10,243
-   * - 0.8 Gbit/s
-     - -4%
-     - 20 of 20
-     - 4,699
-     - 6,930
+   * - Make target
+     - Variant
+     - Rate, Gbit/s
+     - Runs
+     - In time
+     - Slips after the first locked beat
+     - Latest first locked beat, bit
+   * - ``test-lock_1600``
+     - S
+     - 1.6
+     - 40
+     - 40
+     - 0
+     - 6,976
+   * - ``test-lock_1200``
+     - S
+     - 1.2
+     - 40
+     - 39
+     - 0
+     - 8,938
+   * - ``test-lock_800``
+     - S
+     - 0.8
+     - 40
+     - 40
+     - 0
+     - 7,315
+   * - ``test-lock_lost_sync``
+     - S
+     - 1.6
+     - 20
+     - 20
+     - 0
+     - 8,057
+   * - ``test-lock_random_start``
+     - S
+     - 1.2
+     - 20
+     - 20
+     - 0
+     - 7,938
+   * - ``test-lock_random_start_1600``
+     - S
+     - 1.6
+     - 20
+     - 20
+     - 0
+     - 6,815
+   * - ``test-lock_asym``
+     - S
+     - 1.2, 0.8
+     - 8
+     - 8
+     - 0
+     - 5,678
+   * - ``test-lock_after_blank``
+     - S
+     - 1.6
+     - 8
+     - 8
+     - 0
+     - 9,755
+   * - ``test-lock_cross_window``
+     - S
+     - 1.6
+     - 1
+     - 1
+     - 0
+     - 5,006
+   * - ``test-va_lock_800``
+     - A
+     - 0.8
+     - 20
+     - 20
+     - 0
+     - 6,579
+   * - ``test-va_lock_1200``
+     - A
+     - 1.2
+     - 20
+     - 20
+     - 0
+     - 6,425
+   * - ``test-va_lock_1550``
+     - A
+     - 1.55
+     - 20
+     - 20
+     - 0
+     - 6,820
+   * - ``test-va_lock_lost_sync``
+     - A
+     - 1.2
+     - 20
+     - 20
+     - 0
+     - 7,410
+   * - ``test-va_lock_random_start``
+     - A
+     - 1.2
+     - 20
+     - 20
+     - 0
+     - 7,054
+   * - ``test-va_lock_random_start_1550``
+     - A
+     - 1.55
+     - 20
+     - 20
+     - 0
+     - 6,215
+   * - ``test-va_lock_asym``
+     - A
+     - 1.55, 1.2, 0.8
+     - 12
+     - 12
+     - 0
+     - 5,192
+   * - ``test-va_lock_after_blank``
+     - A
+     - 1.2
+     - 8
+     - 8
+     - 0
+     - 7,319
 
-The table is for the ranked pairs with the cross-window rule, no margin in
-the tracking windows before frequency lock and no winner on a tie between
-neighbours. Against the window maximum of the pair totals, eight runs
-locked earlier, seed 407 at 1.2 Gbit/s -4% locked 134 bits later (4,576
-bits), and the others moved by less than 10 bits:
+Seed 409 at +4% of ``lock_1200`` is not locked at the bound, and its slip
+watch covers only 1,288 bits after its first locked beat. The run of seed
+1903 at +4% in ``lock_after_blank`` presents its first locked beat at bit
+9,755, ahead of its blank at bit 12,000, and the test bounds only the
+relock after the blank.
 
-- 1.6 Gbit/s -4%, seed 306: the first tracking window holds the runs 8T,
-  9T, 9T read as 69, 76 and 69 eighths, so the 8T-9T pair ties with the
-  sync. The tie now gives no sync instead of a reference 9T early, and the
-  second window confirms the sync. The run locks at 6,421 bits instead of
-  8,402.
-- 1.6 Gbit/s +4%, seed 302 (7,268 to 4,613 bits), 1.2 Gbit/s +4%, seed
-  408 (6,548 to 4,920), and 0.8 Gbit/s, seeds 500 and 505 at +4% and 504,
-  505 and 506 at -4% (6,376 to 7,267 bits before, 4,440 to 5,637 now).
-  Their first search window or their first tracking window had lost the
-  sync to SYNC_MARGIN against pairs of uneven runs.
+The true-bit tests start the channel at a random point of the frame and
+compare the beats with the channel bits at D = 3. They require both flags
+to be set for good by bit 8,000, and they count a slip at any sampling
+instant taken while PHASE_LOCK is set.
 
-The one late run left, 0.8 Gbit/s +4% seed 516, has a correct fine event
-and phase lock near bit 4,600, but two blocks below zero clear it under
-the middle gear and the loop relocks at 10,243 bits. The sync detector
-plays no part. With the window maximum of the totals, SYNC_MARGIN at 4 and
-6 left two runs late, and at 2 four (a data pair taken for the sync). The
-variant A lock cases are those of the model target tests (section
-"Timing error" lists them). The model studies of extreme asymmetry and of
-a blank after lock were not run again with this detector. The testbench
-tests are listed in the README.
+.. list-table::
+   :header-rows: 1
 
-The testbench lock tests were run again with ``dev`` on the slope
-611/65536, ``good`` counted per frame of held phase lock and the winner of
-the second window kept as the reference. In variant S they gave 40 of 40
-runs at 1.6 and 0.8 Gbit/s and 39 of 40 at 1.2 Gbit/s, where channel seed
-409 at +4% is not locked at bit 8,000 (its first tracking window takes the
-pair beside the sync). Seed 305 at -4%, whose sync read 158 eighths at a
-span of 644 and failed ``dev`` by one eighth on the slope of 1/128, now
-locks, and seed 502 at 0.8 Gbit/s no longer slips bits after lock. In
-variant A every lock run locked, including channel seed 5505 at -4% with
-its second sync wiped out, and 9 of 10 slip runs relocked within 8,000
-bits. Seed 5403 relocks at bit 27,847, because its fine events take the
-span as one frame while the reference has run on past missed syncs. The
-model table above was not run again with these rules.
+   * - Make target
+     - Variant
+     - Rate, Gbit/s
+     - Runs
+     - Flags set for good by bit 8,000
+     - Slips under PHASE_LOCK
+     - Latest bit from which both flags stay set
+   * - ``test-lock_d3``
+     - S
+     - 1.6
+     - 8
+     - 8
+     - 0
+     - 6,355
+   * - ``test-lock_slip_random``
+     - S
+     - 0.8, 1.6
+     - 8
+     - 7
+     - 11, in one run
+     - 10,843
+   * - ``test-va_lock_d3``
+     - A
+     - 1.55
+     - 8
+     - 8
+     - 0
+     - 5,545
+   * - ``test-va_lock_slip_wiped``
+     - A
+     - 0.8, 1.55
+     - 6
+     - 5
+     - 0
+     - 8,999
 
-We ran the testbench lock tests of both variants again after the margin
-was kept in the one-frame tracking window and the marked candidates were
-kept out of the cross-window rule (design review R45 and R46). In variant
-S every run of the 1.6 Gbit/s (40), random-start (20 at 1.2 and 20 at 1.6
-Gbit/s), lost-sync (20), asymmetry (8) and blank (8) tests locked within
-its bound without a slip, and all 8 slip runs passed. The blank run of
-seed 1903 at +4% first locks at bit 9,755, before the blank. At 1.2 and
-at 0.8 Gbit/s 39 of 40 runs passed (seed 409 is late and seed 505 slips,
-as before). In variant A every run of the lock tests at 0.8, 1.2 and 1.55
-Gbit/s and of the random-start, lost-sync, asymmetry and blank tests
-locked, and 9 of 10 slip runs relocked within 8,000 bits. The margin
-costs a frame in some runs. The slowest is the random-start run of channel
-seed 1709 at 1.2 Gbit/s and +4%, whose first tracking window lost the sync
-by one sixteenth of rank (a lead of 15). The winner of the two-frame
-window failed ``dev`` (151 eighths, ``dev`` 13) and became the reference,
-and the first locked beat came at bit 7,938 instead of 4,583.
-
-With the fine event then taken from the growth of the span (design review
-R41) we ran the same tests again, with the halved acquisition gains in
-phase lock. In variant S every run of the 1.6 and 0.8 Gbit/s,
-random-start, lost-sync, asymmetry, blank and cross-window tests locked
-within its bound without a slip, all 8 slip runs passed, and 39 of 40 runs
-passed at 1.2 Gbit/s (seed 409, as before). In variant A
-every lock run locked and all 10 slip runs relocked within 8,000 bits. The
-testbench reads the flags of a relock at the bound, and seed 5403 had both
-set there (its model figures are in the next section). The model table
-above was not run again with these rules, and ``make test-model-targets``
-misses the cases that the README lists.
-
-With the word error clipped in phase lock (design review R53) we ran the
-variant S tests again. Every run of the 1.6 and 0.8 Gbit/s, random-start,
-lost-sync, asymmetry, blank and cross-window tests locked within its bound
-without a slip, all 8 slip runs passed, 39 of 40 runs passed at 1.2
-Gbit/s (seed 409, as before), and ``make test-timing_rms`` measured 1.29%
-of *T*.
+The testbench misses are seed 409 in ``lock_1200``, seed 12704 at 1.6
+Gbit/s +4% in ``lock_slip_random`` and seed 9002 at 0.8 Gbit/s -4% in
+``va_lock_slip_wiped``. In the model, ``make test-model-targets`` runs 458
+cases on the present rules, and 7 of them fail a check. The causes of
+these misses follow.
 
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Ten runs of the testbench and the model missed the lock target, or slipped
-after lock, with the window maximum of the totals, and two more slipped
-after lock with the rules of this release. We traced each in the
-bit-exact model at the enable edge that the testbench used. In every one
-of them the words captured by the RTL, its DCO words and its beats matched
-the model word for word, so no cause lies in a difference between the RTL,
-the testbench front end and the model. The lock study enables at edge 36,
-which is why some of these runs are in time in the table above.
+We traced the runs below in the bit-exact model at the enable edge of
+their tests, except where a row says otherwise. The traces of seeds 516,
+539 and 8095 ran on the rules up to design review R53, without the settle
+rule and the reference check (R55 and R56). The last column gives the
+figures of the present rules, except in the row of seed 42000.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Cause
-     - Now
-   * - ``lock_1600``, seed 305, -4%, enable at edge 44
-     - The sync read 158 eighths at a span of 644, and the slope of 1/128
-       for 144/15456 made ``dev`` 9 against TOTAL_TOL. A data pair then beat
-       the next sync by less than the margin, and lock came at 10,748 bits.
-     - locks, slope 611/65536
-   * - ``lock_1200``, seed 400, +4%
-     - A 7T run and a run merged over a missed 2T crossing (55 + 84 eighths)
-       took the first search window from the sync by one eighth, and a
-       similar pair came within four eighths of it in the second.
-     - locks, rank
-   * - ``lock_1200``, seed 409, +4%
-     - The first tracking window was won by the pair of the second 9T run
-       and the 8T run after it (74 + 65 against the sync's 62 + 74). The
-       first fine event measured -528 eighths where the channel gave -595,
-       and two more events followed. The loop corrected exactly the error
-       it was given, and the rank does not separate these two pairs.
-     - late (design review R44)
-   * - ``lock_800``, seeds 502 and 505, +4%
-     - After phase lock two syncs in a row were missed, because the weak
-       2T after each went unseen and the second 9T merged into a run near
-       16T. ``good`` stayed at 1, so the loop kept its acquisition gains
-       (10% to 17% of *T* RMS at 0.8 Gbit/s) and slipped a bit.
-     - no slip, gear counted per frame
-   * - ``lock_lost_sync``, seed 1608, -4%
-     - Two margin failures against data pairs with merged runs, in the
-       first search window (145 against 138) and in the first tracking
-       window (147 against 141).
-     - locks, rank and the tracking rule
-   * - ``lock_random_start``, seed 1708, +4%
-     - The first search window lost the sync to a placed 8T-8T pair (135
-       against 133), the second to an 8T run and a merged 10T run (144
-       against 142).
-     - locks, rank and the cross-window rule
-   * - ``va_lock_lost_sync``, seed 5505, -4%
-     - The sync after the blanked one led its two-frame window by 22
-       eighths but read 160 (``dev`` 12), so the reference was dropped and a
-       new search cost two frames.
-     - locks, the winner of the second window is kept
-   * - ``va_slip``, seed 5403, -1% step
-     - Two score blocks cleared phase lock before the third late sync
-       reported the slip, so the reference was never placed again and ran
-       on. The strike rule then halved a span built up over four frames and
-       turned the -1% error into +1%.
-     - relocks, the fine event from the growth of the span (design review
-       R41). Phase lock falls at bit 17,509 and returns at bit 20,432 in
-       the model, and the testbench reads both flags set 8,000 bits after
-       the fall
-   * - model, variant A, seed 4803, +4%
-     - In the first tracking window the 8T-9T pair ahead of the sync tied
-       with it at 137 eighths and kept the maximum, so the first fine event
-       was 9T short.
-     - locks, no winner on a tie
+     - Result
+   * - ``lock_1200``, seed 409, +4%, enable at edge 38
+     - The first tracking window is won by the pair of the second 9T run
+       of the sync and the 8T run after it (74 + 65 eighths against the
+       62 + 74 of the sync). Both pass ``dev``, and the rank does not
+       separate them (design review R44). The first fine event measures
+       -528 eighths where the channel gives -595, and two more events
+       follow. The loop corrects exactly the error it is given.
+     - First locked beat at bit 8,938 in the testbench and lock at bit
+       8,894.5 in the model, without a slip
    * - ``lock_after_blank``, seed 1903, +4%, enable at edge 52
-     - The first search window stored the 8T-9T pair one run before the
-       sync, whose second run read over the run limit. The cross-window
-       rule paired it with the clear sync of the second window, so the
-       spacing read -523 eighths against about -590, and the loop locked
-       about 0.45% off and slipped 18 bits after lock.
-     - no slip, a stored pair whose next pair is ineligible is kept out of
-       the cross-window rule (design review R45), and the clear sync of the
-       second window becomes the reference. The first tracking window
-       fails ``dev`` by one (147 eighths
-       at a span of -590), so the fine event comes from the two-frame
-       window. Lock at 9,712 bits in the model, first locked beat at bit
-       9,755 in the testbench, past 8,000 bits (the test bounds only the
-       relock after the blank)
-   * - ``lock_random_start_1600``, seed 7108, +4%
-     - The first tracking window, which needed no margin before frequency
-       lock, took the 9T-8T pair about 8 bits after the sync (rank 258
-       against 255). The fine event of -537 eighths fell short of about
-       -607, and the loop slipped 17 bits after phase lock.
-     - no slip, the margin kept in the one-frame window (design review
-       R46). That window has no winner (a lead of 2 sixteenths), and the
-       two-frame window gives a fine event of -601. Lock at 6,529 bits in
-       the model, first locked beat at bit 6,059 in the testbench
-   * - ``lock_800``, seed 505, +4%
-     - Bit slips after phase lock at 4,613 bits with every sync rule of
-       this release, and every window decision right. The loop ran 817
-       words at the full acquisition gains after phase lock, where a DCO
-       code at 0.8 Gbit/s is twice the step it is at 1.6 Gbit/s, and the
-       timing noise crossed a bit edge.
-     - no slip, the word error clipped in phase lock (design review R53),
-       lock at 4,613 bits in the model
-   * - model sweep, 0.8 Gbit/s -4% seeds 519 and 521 (edges 27, 37),
-       1.2 Gbit/s +4% seeds 521 and 528 (edges 34, 35)
-     - Slips with both flags set after phase lock and before the second
-       good sync. The integrator stood 6 to 9 codes off at phase lock, and
-       the phase drifted to a bit edge at the halved acquisition gains of
-       design review R50.
-     - no slip, the word error clipped in phase lock (design review R53)
-   * - model sweep, 0.8 Gbit/s -4% seeds 516 and 539 (edges 29, 42)
-     - Slips with both flags set right after phase lock. At the
-       acquisition gains before phase lock the phase walked from the bit
-       centre to a bit edge over the last 40 to 60 words of a score block,
-       and the block still passed (50 and 33 against SCORE_MIN) because
-       its earlier words lay near the centre. The phase sat within a tenth
-       of a bit of the edge when phase lock rose.
-     - open (design review R53), 3 slips each, lock at 4,953 and 4,954 bits
-   * - model, random start, 0.8 Gbit/s +4%, channel seed 8095, start at
-       bit 1,468, enable at edge 47
-     - The first fine event read -661 eighths, where the integrator
-       before it (code 2,503 against 3,000) gives about -590, and left
+     - The first search window stores the 8T-9T pair one run before the
+       sync, whose second run reads over the run limit. The mark keeps it
+       out of the cross-window rule, so the clear sync of the second window
+       becomes the reference (design review R45). The first tracking
+       window fails ``dev`` by one eighth (147 eighths at a span of -590),
+       so the fine event comes from the two-frame window.
+     - Lock at bit 9,712 in the model and first locked beat at bit 9,755
+       in the testbench, without a slip
+   * - Model, 0.8 Gbit/s -4%, seeds 516 and 539, enable at edges 29 and 42
+     - At the acquisition gains the phase walks from the bit centre to a
+       bit edge over the last 40 to 60 words of a score block. The block
+       still passes (50 and 33 against SCORE_MIN) because its earlier
+       words lie near the centre, and phase lock rises with the phase
+       within a tenth of a bit of the edge (design review R53).
+     - 3 and 2 slips from the first lock at bits 4,953 and 4,954 to bit
+       10,000
+   * - Model, 0.8 Gbit/s +4%, channel seed 8095, start at bit 1,468,
+       enable at edge 47
+     - The first fine event reads -661 eighths, where the integrator
+       before it (code 2,503 against 3,000) gives about -590. It leaves
        the integrator 61 codes (0.5%) high, which slips one bit every 50
-       words or so. The search and tracking windows took 9T-9T pairs of
-       68 + 71 and 65 + 72 eighths, and we did not find which end of the
-       spacing is off by the run. One score block passed on that loop (33
-       against SCORE_MIN) and phase lock stayed set for 256 words and 5
-       slips, until two blocks below zero cleared it. The next sync gave a
-       fine event of +80 eighths, which took the integrator to code 2,999,
-       and the run relocked.
-     - open, 5 slips under set flags, lock at 6,897 bits (7,411 before
-       design review R53)
+       words or so. The search and tracking windows take pairs of 68 + 71
+       and 65 + 72 eighths, and we have not traced which end of the
+       spacing is off by the run. One score block passes on that loop (33
+       against SCORE_MIN), and phase lock stays set over 256 words and 5
+       slips until two blocks below zero clear it. The next sync gives a
+       fine event of +80 eighths, which takes the integrator to code
+       2,999, and the run relocks at bit 6,897.
+     - 18 slips from the first phase lock at bit 3,651 to the end of the
+       run
+   * - ``lock_slip_random``, seed 12704, +4%, DCO_INIT 15000, enable at
+       edge 38
+     - The first tracking window accepts the 8T-9T pair one run before
+       the sync, which outranks the sync by three sixteenths and passes
+       ``dev``, so the first fine event is 68 eighths too large. The next
+       sync corrects it by the misplaced reference and leaves the loop
+       0.45% off, and one score block of 40 on the slipping loop sets
+       phase lock.
+     - 11 slips under PHASE_LOCK from bit 7,856, 3.79% of the bits of
+       beats without NOLOCK wrong, both flags set for good from bit
+       10,843. The model gives the same 11 slips.
+   * - ``va_lock_slip_wiped``, seed 9002, 0.8 Gbit/s -4%, NCO_INIT
+       0x8000, enable at edge 30
+     - The first sync after the enable is wiped out, which costs at least
+       a frame (wiped sets of the next section). The run is not traced
+       further.
+     - Both flags set for good from bit 8,999, without a slip
+   * - Model, ``wiped_800-seed30110-minus4``, start at bit 283, enable at
+       edge 31
+     - The first sync after the enable is wiped out. The cross-window rule
+       confirms a sync 13,169 eighths back with a fine event of 644
+       eighths, and the next tracking window only places the reference
+       (design review R55). We have not traced which step takes the lock
+       past 8,000 bits.
+     - Lock at bit 10,566.5, without a slip
+   * - Model, ``wiped_800-seed33040-minus4-dropout``
+     - The first sync after the enable is wiped out, and 900 bits at 25%
+       amplitude follow from bit 14,000. The cross-window rule confirms
+       candidates that are not both syncs, with a fine event of -377
+       eighths where the channel needs about +644. Phase lock stands over
+       67 slips until three missed syncs clear frequency lock.
+     - 162 slips from the first lock at bit 6,891 to the end of the run
+   * - Model, ``wiped_1550-seed37116-minus4``
+     - The first sync after the enable is wiped out. A data pair is taken
+       as the reference, and it fits the span of the next sync to 7.7
+       eighths, within TOTAL_TOL, so the reference check passes it. 47
+       bits slip under the flags before the strike rule clears phase lock.
+     - 48 slips from the first lock at bit 5,965 to the end of the run
+   * - Model, variant S, 1.2 Gbit/s -4%, channel seed 42000, first sync
+       wiped out
+     - A data pair is taken as the reference and fits the reference check.
+       This run was traced with R55 and R56, without the clip of R53.
+     - 395 bits slip under the flags, with and without R56
+
+Seeds 33040, 37116 and 42000 show that a data pair can pass both the
+``dev`` test and the reference check by chance.
 
 Sweep outside the test lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We swept the bit-exact model outside the test lists at 0.8 and 1.2
-Gbit/s, ±4%, channel seeds 500 to 539 in variant S and 500 to 519 in
-variant A, with CTRL.ENABLE at every edge from 25 to 50 (S) and 34 to 58
-(A). Each run lasts 16,000 bits. A slip is a sample whose bit is not the
-one after the bit of the sample before, counted from the first word with
-both flags set. Before the ``bnext`` term in the acceptance, 12 of the
-4,160 runs of variant S slipped after lock, every one of them with the
-flags set, and none of variant A. The traced runs among them (seeds 500,
-525, 526 and 535) had accepted a ``best`` marked by ``bnext`` in a search or
-tracking window.
+These sweeps run the bit-exact model outside CI. A run is late when both
+flags settle more than 8,000 bits after channel edge 0.
 
-We ran every slipping or late run of the sweep again with the acceptance
-as it is now, and a random sample of 420 runs drawn from the whole sweep.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Runs
-     - Rule
-     - By 8,000 bits
-     - Late
-     - Never
-     - Slip after lock
-   * - Slipping or late, S (75)
-     - before
-     - 5
-     - 70
-     - 0
-     - 12
-   * - Slipping or late, S (75)
-     - now
-     - 58
-     - 17
-     - 0
-     - 6
-   * - Late, A (4)
-     - before
-     - 0
-     - 4
-     - 0
-     - 0
-   * - Late, A (4)
-     - now
-     - 4
-     - 0
-     - 0
-     - 0
-   * - Sample, S at 0.8 Gbit/s (160)
-     - before
-     - 158
-     - 2
-     - 0
-     - 0
-   * - Sample, S at 0.8 Gbit/s (160)
-     - now
-     - 159
-     - 1
-     - 0
-     - 0
-   * - Sample, S at 1.2 Gbit/s (160)
-     - before
-     - 158
-     - 2
-     - 0
-     - 0
-   * - Sample, S at 1.2 Gbit/s (160)
-     - now
-     - 159
-     - 1
-     - 0
-     - 0
-   * - Sample, A (100)
-     - before
-     - 100
-     - 0
-     - 0
-     - 0
-   * - Sample, A (100)
-     - now
-     - 100
-     - 0
-     - 0
-     - 0
-
-In the sample, four runs locked earlier and two lost a frame, seed 504 at
-+4% in variant S at 1.2 Gbit/s (5,124 to 7,059 bits) and in variant A at
-0.8 Gbit/s (5,125 to 7,056 bits). In both the refused ``best`` of the first
-search window was the sync, and its stored candidate was kept out of the
-cross-window rule, so the clear winner of the second window became the
-reference. The median lock bit did not move in any group.
-
-Six runs slipped with the flags set under the acquisition gear of design
-review R50 (variant S, seeds 516, 519, 539 and 521 at 0.8 Gbit/s -4%,
-enable at edges 29, 27, 42 and 37, and seeds 521 and 528 at 1.2 Gbit/s
-+4%, edges 34 and 35). No window in them took a marked ``best``. With the
-word error clipped in phase lock (section "Gains", design review R53)
-seeds 519, 521 (both rates) and 528 no longer slip, and seeds 516 and 539
-still slip 3 bits each (section "Causes of the late runs").
-
-We then swept the model again in variant S, before and after the clip:
-
-- 0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, CTRL.ENABLE
-  at edges 27, 36 and 45 and once more from a random start point with a
-  random edge from 25 to 50, 16,000 bits per run (960 runs);
-- the random-start cases of ``test_target_random_start_slips_s`` and 140
-  more from the same draw at 0.8 and 1.6 Gbit/s, 10,256 bits per run (480
-  runs).
-
-A run is late when both flags settle more than 8,000 bits after channel
-edge 0, and a slip counts while both flags are set.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Runs
-     - Rule
-     - By 8,000 bits
-     - Late
-     - Never
-     - Slip under set flags
-   * - Sweep (960)
-     - before
-     - 959
-     - 1
-     - 0
-     - 1
-   * - Sweep (960)
-     - now
-     - 959
-     - 1
-     - 0
-     - 0
-   * - Random start (480)
-     - before
-     - 476
-     - 3
-     - 1
-     - 1
-   * - Random start (480)
-     - now
-     - 477
-     - 3
-     - 0
-     - 1
-
-The slip of the sweep before the clip is seed 519 (0.8 Gbit/s -4%, edge
-27). The slip from a random start is channel seed 8095 (0.8 Gbit/s +4%,
-start at bit 1,468, edge 47) in both, and the late runs are the same in
-both (seed 511 at 1.6 Gbit/s +4% in the sweep, 8,339 bits, and channel
-seeds 8212, 8181 and 8515 from random starts). Channel seed 8146 at 1.6
-Gbit/s -4% locked at bit 2,745 in both, and before the clip it lost phase
-lock later without a slip. No other lock bit moved by more than 100 bits.
-A clip that started at frequency lock (±4 or ±5 before phase lock) also
-ended the slips of seeds 516, 539 and 8095 in these runs, but it moved the
-lock bit by more than 100 bits in 72 of the 960 sweep runs and made
-channel seed 405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits
-under set flags, so it was not taken.
-
-For seeds 516 and 539 we also tried a condition on the tail of the score
-block: a block passes only when its last 32 words sum to at least a
-threshold as well. A threshold of 1 or 5 ended the slips of seed 539 only.
-A threshold of 8 ended both, but it moved the lock bit of 139 of the 1,440
-runs above by more than 100 bits, made one random-start run late (channel
-seed 8551 at 1.6 Gbit/s +4%, 7,892 to 8,404 bits) and left seed 8095
-slipping, so it was not taken either.
-
-We then swept variant A from random start points in the frame
-(``start_fs`` uniform over one frame) with CTRL.ENABLE at a random edge
-from 25 to 50, NCO_INIT at the nominal step of the rate and 16,000 bits
-per run. In the wiped sets the first sync after the enable is wiped out
-(30 bits at zero amplitude over the sync). In the dropout set 900 bits at
-25% amplitude follow from bit 14,000 as well, and the runs last 20,000
-bits. A slip counts from the first word with phase lock set, and lock is
-counted from channel edge 0. The rules before are those without
-``settle`` and the reference check.
+The variant A runs start at random points of the frame (``start_fs``
+uniform over one frame), with CTRL.ENABLE at a random edge from 25 to 50,
+NCO_INIT at the nominal step of the rate and 16,000 bits per run. In the
+wiped sets the first sync after the enable is wiped out (30 bits at zero
+amplitude over the sync). In the dropout set 900 bits at 25% amplitude
+follow from bit 14,000 as well, and the runs last 20,000 bits. A slip
+counts from the first word with phase lock set. The runs use the present
+rules of variant A.
 
 .. list-table::
    :header-rows: 1
 
    * - Set
      - Runs
-     - Late, before
-     - Slipping, before
-     - Late, now
-     - Slipping, now
+     - Late
+     - Slipping
    * - Wiped, 0.8 Gbit/s -4%
      - 120
-     - 20
-     - 2
      - 18
      - 0
    * - Wiped, 1.2 Gbit/s ±4%
      - 60
-     - 12
-     - 1
      - 11
      - 0
    * - Wiped, 1.55 Gbit/s -4%
      - 60
      - 15
      - 0
-     - 15
-     - 0
    * - Wiped with the dropout, 0.8 Gbit/s -4%
      - 30
-     - 6
-     - 1
      - 6
      - 0
    * - Not wiped, ±4%, at each of 0.8, 1.2 and 1.55 Gbit/s
      - 60 each
      - 0
      - 0
-     - 0
-     - 0
    * - Extreme asymmetry, 1.2 Gbit/s ±4%
      - 60
      - 0
      - 0
+
+One of the late runs at 1.2 Gbit/s is not locked at 16,000 bits. The
+wiped runs are late because the lost sync costs at least a frame, and a
+first search window that takes a data pair in its place costs one or two
+more. In wiped and dropout sets three times as large (810 runs), 8 runs
+slip under set flags without the reference check, each after a data pair
+was taken for a sync. With the check, 2 of those 8 slip (seeds 33040
+and 37116 above), and the check makes none of a random sample of 150 runs
+from all the sets late.
+
+In variant S we swept the model with the clip of design review R53 and
+without the settle rule and the reference check (R55 and R56):
+
+- 0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, CTRL.ENABLE at
+  edges 27, 36 and 45 and once more from a random start point with a
+  random edge from 25 to 50, 16,000 bits per run (960 runs),
+- the random-start cases of ``test_target_random_start_slips_s`` and 140
+  more from the same draw at 0.8 and 1.6 Gbit/s, 10,256 bits per run (480
+  runs).
+
+A slip counts while both flags are set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - By 8,000 bits
+     - Late
+     - Never
+     - Slip under set flags
+   * - Sweep (960)
+     - 959
+     - 1
      - 0
      - 0
+   * - Random start (480)
+     - 477
+     - 3
+     - 0
+     - 1
 
-The wiped runs are late because the lost sync costs at least a frame, and
-a first search window that takes a data pair in its place costs one or two
-more. The slips had two causes, a tracking window that read the error of
-``adj`` as a frequency error after a cross-window event (design review
-R55) and a data pair taken as the reference by a search window without
-its sync (R56). Wiped and dropout sets three times as large, run with
-``settle`` alone, slipped in 8 of 810 runs, every one of them after a
-data pair had been taken for a sync. The reference check leaves two of
-them, on pairs that pass it by chance (README, Known issues), and moved
-none of a random sample of 150 runs from all the sets past 8,000 bits.
-The slips reported against the rules before at 1.55 Gbit/s without a
-wiped sync and with the extreme asymmetry were not found again, in 60
-runs of each with the rules before and 180 with ``settle`` alone.
+The late run of the sweep is seed 511 at 1.6 Gbit/s +4% (8,339 bits), and
+the late runs from random starts are channel seeds 8212, 8181 and 8515. The
+slip is channel seed 8095 (previous section).
 
-In variant S the same model runs from random start points gave 10 late
-runs and no slip in 60 wiped runs at 0.8 Gbit/s -4%, before and after.
-In 40 wiped runs at 1.2 Gbit/s ±4% the late runs went from 6 to 7 (one
-on time, two late by a frame), and seed 42000 at -4% slips under the flags
-in both, after a data pair that fits the check. In 40 runs at 1.6 Gbit/s
-±4% without a wipe, seed 41017 at +4% is late and slips in both.
+With the settle rule and the reference check but without the clip, model
+runs of variant S from random start points, set up as those of variant A,
+give 10 late runs and no slip in
+60 wiped runs at 0.8 Gbit/s -4%, and 7 late runs in 40 wiped runs at 1.2
+Gbit/s ±4%, where seed 42000 at -4% also slips under the flags. In 40 runs
+at 1.6 Gbit/s ±4% without a wipe, seed 41017 at +4% is late and slips.
+
+Three rules were measured in the model and are not used:
+
+- A clip of the word error from frequency lock (±4 or ±5 before phase
+  lock) ends the slips of seeds 516, 539 and 8095. It moves the lock bit by
+  more than 100 bits in 72 of the 960 sweep runs and makes channel seed
+  405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits under set
+  flags, so the clip starts at phase lock.
+- A score block that must also sum to a threshold over its last 32 words
+  ends the slips of seed 539 alone at a threshold of 1 or 5. At 8 it ends
+  the slips of seeds 516 and 539, but it moves the lock bit of 139 of the
+  1,440 runs above by more than 100 bits, makes channel seed 8551 at 1.6
+  Gbit/s +4% late (8,404 bits against 7,892) and leaves seed 8095
+  slipping.
+- In the near-tie rule a neighbour directly after ``best`` whose rank is
+  below it by at most four sixteenths takes its place with ``btie = 0``.
+  It removes the slips of seeds 8095 and 12704. It also takes the 9T-8T
+  pair after the sync when the 8T run reads long. In the model target
+  cases seed 408 at 1.2 Gbit/s +4% (enable at edge 36) then slips 19 bits
+  under set flags from bit 7,665, seed 409 at 1.2 Gbit/s +4% locks at bit
+  8,896 against 5,124, and variant A seed 7207 at 1.55 Gbit/s +4% at bit
+  8,290 against 6,152.
 
 Timing error
 ~~~~~~~~~~~~
 
-The timing error of variant A is taken on the NCO positions of the
-bit-exact model against the bit instants of the channel. We ran two sets
-of scenarios with the loop as it is now (the carried NCO fraction of the
-interpolator notes and KI_TRK = 9) and with the loop before those two
-changes:
-
-- lock runs, the variant A cases of ``make test-model-targets``: channel
-  seeds 4600 to 4604, 4700 to 4704 and 4800 to 4804 at +4% and -4%, 32,000
-  bits, over the last 16,000 samples;
-- four channels at 0 ppm for every rate, over 40,000 samples after 20,000
-  bits, as ``test-va_timing_rms`` runs them.
+The testbench measures the timing error against the nearest bit centre
+after 20,000 bits to settle, on the sampling instants in variant S and on
+the NCO positions of the model in variant A.
 
 .. list-table::
    :header-rows: 1
 
-   * - Rate
-     - Scenarios
-     - Median, now
-     - Largest, now
-     - Median, before
-     - Largest, before
-   * - 1.55 Gbit/s
-     - 10 lock runs
-     - 1.7%
-     - 2.5%
-     - 2.5%
-     - 3.5%
-   * - 1.2 Gbit/s
-     - 10 lock runs
-     - 1.9%
-     - 2.2%
-     - 2.5%
-     - 3.1%
-   * - 0.8 Gbit/s
-     - 10 lock runs
-     - 1.5%
-     - 2.9%
-     - 2.3%
-     - 3.0%
-   * - 1.55 Gbit/s
-     - 4 at 0 ppm
-     - 1.8%
-     - 1.9%
-     - 3.0%
-     - 3.1%
-   * - 1.2 Gbit/s
-     - 4 at 0 ppm
-     - 1.6%
-     - 1.7%
-     - 2.5%
-     - 3.2%
-   * - 0.8 Gbit/s
-     - 4 at 0 ppm
-     - 1.5%
-     - 2.7%
-     - 1.4%
-     - 2.0%
+   * - Make target
+     - Variant
+     - Rate, Gbit/s
+     - Samples
+     - RMS timing error
+   * - ``test-timing_rms``
+     - S
+     - 1.6
+     - 80,096
+     - 1.29% of *T*
+   * - ``test-va_timing_rms``
+     - A
+     - 1.55
+     - 40,000
+     - 1.74% of *T*
+   * - ``test-va_timing_rms``
+     - A
+     - 1.2
+     - 40,000
+     - 1.66% of *T*
+   * - ``test-va_timing_rms``
+     - A
+     - 0.8
+     - 40,000
+     - 1.30% of *T*
 
-Before the change 5 of the 30 lock runs and 3 of the 12 runs at 0 ppm
-missed the 3% target, and now none does. In the testbench, ``make
-test-va_timing_rms`` measures 1.8%, 1.7% and 1.5% at 1.55, 1.2 and 0.8
-Gbit/s (3.0%, 2.6% and 1.7% before), and ``make test-timing_rms`` 1.3% in
-variant S at 1.6 Gbit/s.
-
-At 0.8 Gbit/s and 0 ppm the step is exactly 2.0, so there the truncated
-spacing cost nothing and the runs before the change came out better. The
-largest figures left are at 0.8 Gbit/s, where the loop is narrowest and
-least damped (a run that locked late at 6,840 bits, whose tail still holds
-part of the middle gear, and one channel at 0 ppm). Run on to 48,000 bits,
-the four lock runs with the largest figures (0.8 Gbit/s seed 4600 at +4%
-and -4%, 1.55 Gbit/s seed 4802 and 1.2 Gbit/s seed 4704 at +4%) measured
-1.2% to 1.7% over their last 16,000 samples, so most of what is left in the
-32,000-bit runs is the settling after the last gear change. Twenty more
-lock runs that were not used to choose KI_TRK (seeds 4605 to 4609 at 0.8
-Gbit/s and 4805 to 4809 at 1.55 Gbit/s, +4% and -4%) measured 1.1% to 2.5%
-over the same tail.
-
-In variant S the change of KI_TRK is the only one. We ran eight lock runs
-per rate (the first four channel seeds of each variant S lock test at +4%
-and -4%, 32,000 bits) and took the last 16,000 samples:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rate
-     - KI_TRK = 9, median
-     - Largest
-     - KI_TRK = 8, median
-     - Largest
-   * - 1.6 Gbit/s
-     - 1.3%
-     - 1.7%
-     - 1.6%
-     - 2.2%
-   * - 1.2 Gbit/s
-     - 1.6%
-     - 2.3%
-     - 1.7%
-     - 2.2%
-   * - 0.8 Gbit/s
-     - 1.7%
-     - 2.6%
-     - 1.8%
-     - 2.4%
-
-The lock times of the 30 variant A lock runs moved by a frame in 14 runs,
-8 earlier and 6 later, and the slowest is 6,844 bits against 6,840
-before. The lock, slip, asymmetry and blank studies above were run with
-the loop before the change. After it we ran the testbench lock, lost-sync,
-slip and blank tests of both variants again, and they fail in exactly the
-scenarios listed as known issues in the README.
-
-Slip detection
-~~~~~~~~~~~~~~
-
-The runs of this section used the previous sync rules and were not run
-again with the window detector. The testbench slip tests (``slip`` and
-``va_slip``) pass with it.
-
-We stepped the channel frequency at bit 24,000 + 97 · *s* (seeds *s* = 1
-to 10), after the loop had locked and reached tracking gains. The step
-changes the bit period at a bit boundary, as the frequency step of the
-channel notes does, but these runs modelled it in the study itself, before
-the channel model had the step. A +1% step makes the tracking loop slip about 19 bits per frame.
+The model runs that set KI_TRK = 9 and the carried NCO fraction of variant
+A (interpolator notes) ran without the ranked pairs, the cross-window rule
+(design review R32 to R40) and the rules reviewed after them. They took
+the last 16,000 samples of lock runs of 32,000 bits and, as
+``test-va_timing_rms`` does, 40,000 samples after 20,000 bits of four
+channels at 0 ppm per rate. The lock runs of variant A are its cases in
+``make test-model-targets`` (channel seeds 4600 to 4604, 4700 to 4704 and
+4800 to 4804 at +4% and -4%). Those of variant S are the first four
+channel seeds of each variant S lock test at +4% and -4%.
 
 .. list-table::
    :header-rows: 1
 
    * - Variant
-     - Rate
-     - Step
-     - Slips reported
-     - Phase lock falls after the step, median
-     - Latest
-   * - S
-     - 1.6 Gbit/s
-     - +1%
-     - 10 of 10
-     - 4,567
-     - 6,353
-   * - S
-     - 1.2 Gbit/s
-     - +1%
-     - 10 of 10
-     - 4,468
-     - 4,904
-   * - S
-     - 0.8 Gbit/s
-     - +1%
-     - 10 of 10
-     - 4,369
-     - 4,903
+     - Rate, Gbit/s
+     - Scenarios
+     - Median
+     - Largest
    * - A
-     - 1.55 Gbit/s
-     - +1%
-     - 10 of 10
-     - 4,467
-     - 4,906
+     - 1.55
+     - 10 lock runs
+     - 1.7%
+     - 2.5%
    * - A
-     - 1.55 Gbit/s
-     - +3%
-     - 10 of 10
-     - 8,556
-     - 9,148
+     - 1.2
+     - 10 lock runs
+     - 1.9%
+     - 2.2%
+   * - A
+     - 0.8
+     - 10 lock runs
+     - 1.5%
+     - 2.9%
+   * - A
+     - 1.55
+     - 4 at 0 ppm
+     - 1.8%
+     - 1.9%
+   * - A
+     - 1.2
+     - 4 at 0 ppm
+     - 1.6%
+     - 1.7%
+   * - A
+     - 0.8
+     - 4 at 0 ppm
+     - 1.5%
+     - 2.7%
+   * - S
+     - 1.6
+     - 8 lock runs
+     - 1.3%
+     - 1.7%
+   * - S
+     - 1.2
+     - 8 lock runs
+     - 1.6%
+     - 2.3%
+   * - S
+     - 0.8
+     - 8 lock runs
+     - 1.7%
+     - 2.6%
 
-After a step of +1% or -1% phase lock falls within 7,728 bits (four
-frames) of the step, one frame more for each sync lost after it. The first
-sync after the step comes within a frame, the spans of the slipping loop lie far outside
-PHASE_TOL, and the third of them reports the slip. A +3% step moves the
-syncs out of the window within three frames, and phase lock then falls
-with frequency lock, within 9,148 bits in the runs. Every run relocked. In
-variant S, steps of +0.1%, +0.2% and +0.5% (ten runs each at every rate)
-each slipped the loop, and every slip was reported, within 10,215 bits.
+With the truncated spacing and KI_TRK = 8, 5 of the 30 variant A lock runs
+and 3 of its 12 runs at 0 ppm miss the 3% target. In variant S, KI_TRK = 8
+gives medians of 1.6%, 1.7% and 1.8% at 1.6, 1.2 and 0.8 Gbit/s, with
+largest figures of 2.2%, 2.2% and 2.4%.
 
-The rule for wide spans before the reference is held (``strike``) came
-after the slip, timing error, asymmetry and blank runs above, which used
-the rules without it. The lock table was run again with it and did not
-change. The testbench slip tests (``slip`` and ``va_slip``) run with it
-and also step the frequency before the reference is held.
+The largest figures are at 0.8 Gbit/s, where the loop is narrowest and
+least damped. Run on to 48,000 bits, the four variant A lock runs with the
+largest figures (0.8 Gbit/s seed 4600 at +4% and -4%, 1.55 Gbit/s seed
+4802 and 1.2 Gbit/s seed 4704 at +4%) measure 1.2% to 1.7% over their last
+16,000 samples, so most of what the 32,000-bit runs show is the settling
+after the last gear change. Twenty more lock runs that played no part in
+the choice of KI_TRK (seeds 4605 to 4609 at 0.8 Gbit/s and 4805 to 4809 at
+1.55 Gbit/s, +4% and -4%) measure 1.1% to 2.5% over the same tail.
+
+Slip detection
+~~~~~~~~~~~~~~
+
+A channel rate step of +1% or -1% makes the tracking loop slip about 19
+bits per frame. The first sync after the step comes within a frame, the
+spans of the slipping loop lie far outside PHASE_TOL, and the third of
+them reports the slip. Phase lock therefore falls within 7,728 bits (four
+frames) of the step, one frame more for each sync lost after it. A +3%
+step moves the syncs out of the window within three frames, and phase
+lock then falls with frequency lock.
+
+The testbench slip tests step the channel by +1% and by -1% at bit 12,000
+plus a quarter frame per seed, after lock. The relock is read 8,000 bits
+after the fall of phase lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Variant
+     - Rate, Gbit/s
+     - Runs
+     - Phase lock falls after the step, bits
+     - Both flags set 8,000 bits after the fall
+     - Slips after the relock
+   * - ``test-slip``
+     - S
+     - 1.6
+     - 8
+     - 4,204 to 6,572
+     - 8
+     - 0
+   * - ``test-va_slip``
+     - A
+     - 1.2, 1.55
+     - 10
+     - 2,766 to 6,193
+     - 10
+     - 0
+
+The model step runs ran on sync rules without the window maximum of the
+pair totals (design review R27 to R31), the rules after it and the strike
+rule. In them phase lock fell within 9,148 bits of a +3% step at 1.55
+Gbit/s in variant A (ten runs), and in variant S steps of +0.1%, +0.2% and
++0.5% (ten runs each at every rate) each slipped the loop and were
+reported within 10,215 bits.
