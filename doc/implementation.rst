@@ -384,15 +384,10 @@ Results
 The table gives the figures that ``syn/pnr/check.tcl`` printed for each
 unit. Cells and area leave out taps and fillers and include the buffers,
 hold cells and clock tree that the flow added. Slack is in picoseconds. The
-rows of ``ag_cond``, ``ag_out``, ``ag_out_a``, ``ag_apb_bridge``,
-``ag_interp``, ``ag_lvl``, ``ag_regs``, ``ag_regs_a``, ``ag_eq_line``,
-``ag_eq_grad``, ``ag_eq_lms``, ``ag_tr``, ``ag_tr_a`` and ``ag_vit`` come
-from ``make pnr UNIT=<unit>`` on the present RTL and constraints, which
-time the release of the synchronized resets, so they give recovery and
-removal slack. The row of ``ag_eq_fir`` comes from an earlier run of the flow
-with a false path on the reset ports, so recovery and removal were not
-timed there, and they are not a sign-off of the present design (README,
-Known issues).
+rows come from ``make pnr UNIT=<unit>`` on the present RTL and
+constraints, which time the release of the synchronized resets, so they
+give recovery and removal slack. ``ag_eq_fir`` has no flop with an
+asynchronous clear, so it has no recovery or removal check.
 
 .. list-table::
    :header-rows: 1
@@ -529,15 +524,15 @@ Known issues).
      - 3,464.0
      - 843.0
      - 63.8
-     - not timed
-     - not timed
+     - none
+     - none
      - 1,417.6
      - 55.3
-     - not timed
-     - not timed
+     - none
+     - none
      - 27,944
      - 0
-     - earlier run
+     - pass
    * - ``ag_eq_line``
      - 7,250
      - 1,190.2

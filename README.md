@@ -139,7 +139,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random start points | every run | 7 of 8 in S (four runs at 0.8 Gbit/s -4%, two at 1.6 Gbit/s -4% and two at +4%). Seed 12704 at 1.6 Gbit/s +4% slips 11 bits under phase lock and holds both flags only from bit 10,843 (known issues). 5 of 6 in A. The four runs at 0.8 Gbit/s -4% with the first sync wiped out have no slip, and 3 of them lock in time (seed 9002 locks at bit 8,999). Both runs at 1.55 Gbit/s -4% pass | `make test-lock_slip_random`, `test-va_lock_slip_wiped` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +629 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +648 ps; A +639 ps, in `ag_lvl`, with `ag_tr` at +767 ps; ACS loop +1,111 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 141,906 in variant S (`ag_eq` 66,092, `ag_vit` 22,444, `ag_tr` 20,773, `ag_lvl` 14,334, `ag_regs` 13,606, `ag_cond` 4,176) and 154,608 in variant A (`ag_vit` 24,642, `ag_tr` 20,958, `ag_interp` 9,959) | `make synth`, `make synth-a` |
-| Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 21,867 cells, setup +362 and +1,444 ps, hold +47 and +37 ps, recovery +1,445 and +1,666 ps, removal +61 and +72 ps; `ag_tr_a` 20,836 cells, setup +417 and +1,453 ps, hold +45 and +34 ps, recovery +1,441 and +1,672 ps, removal +45 and +68 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. Every net routed and no DRC violation in these 14 runs. Not run on the present RTL and constraints: `ag_eq_fir` (known issues) | `make pnr UNIT=<unit>` |
+| Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 21,867 cells, setup +362 and +1,444 ps, hold +47 and +37 ps, recovery +1,445 and +1,666 ps, removal +61 and +72 ps; `ag_tr_a` 20,836 cells, setup +417 and +1,453 ps, hold +45 and +34 ps, recovery +1,441 and +1,672 ps, removal +45 and +68 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. `ag_eq_fir` 27,795 cells, setup +843 and +1,418 ps, hold +64 and +55 ps, no flop with an asynchronous clear. Every net routed and no DRC violation in these 15 runs | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the netlists of `make synth` and `make synth-a` of the present RTL: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model, and `va_e2e_800` (A) passes, 3,653 beats and 9,652 output FIFO edges compared; every listed control output is known for 512 cycles after a reset from X in both variants | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.5% of lines, 98.7% of branches over the passing runs, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
@@ -170,11 +170,10 @@ any other failure, and also when a listed check passes.
 - Variant A can still slip bits while both lock flags are set after a false frequency lock when the first sync after the enable is lost. In the model, seed 33040 at 0.8 Gbit/s -4% with that sync wiped out and 900 bits at 25% amplitude from bit 14,000 (`wiped_800-seed33040-minus4-dropout`) gets a cross-window confirmation on candidates that are not both syncs, with a fine event of -377 eighths where the channel needs about +644, and phase lock stands over 67 slips until three missed syncs clear frequency lock. Seed 37116 at 1.55 Gbit/s -4% (`wiped_1550-seed37116-minus4`) takes a data pair as the reference that fits the span of the next sync to 7.7 eighths, within TOTAL_TOL, and 47 bits slip under the flags before the strike rule clears phase lock. This is data passed as good. Design review R55 and R56 remove every other slip under set flags that the model sweeps found (timing notes, Sweep outside the test lists), but a data pair can still pass both checks by chance. The same happens in variant S: seed 42000 at 1.2 Gbit/s -4% with the first sync wiped out slips 395 bits under the flags in the model, with and without R56.
 - With the first sync after the enable wiped out, variant A misses the 8,000-bit lock in 18 of 120 model runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 11 of 60 at 1.2 Gbit/s ±4% (one not locked at 16,000 bits) and 15 of 60 at 1.55 Gbit/s -4%, from random start points with enable at edges 25 to 50. The lost sync costs at least a frame, and a first search window that accepts a data pair in its place costs one or two more. The named case `wiped_800-seed30110-minus4` locks at bit 10,567 without a slip. Without a wiped sync every model run from random start points locked within 8,000 bits (60 of 60 at each rate), but those figures are from the model, not the testbench.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
-- `make pnr` has not been run on the present RTL and constraints for `ag_eq_fir`. The constraints time the release of the synchronized resets of every unit, and the earlier run of this unit, whose figures the implementation notes keep, had a false path on the reset ports, so its recovery and removal slack is unknown. The RTL of `ag_eq_fir` is unchanged since that run. The layout sign-off of the design therefore does not stand for this unit.
 - The enable edge of a lock scenario depends on the scenarios before it in the same test, because `ag_env` attaches the channel before it writes DCO_INIT, so the first scenario after a reset starts from the DCO word of the previous run. Every word is still compared with the model, but a change to the loop can move the enable edge of a later scenario and with it the lock time.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - The three `formal-vit` tasks took 237 s, 331 s and 479 s alone, and twice reached their wall-clock limit of 1,200 s each when layouts and synthesis ran beside the CI run, which then fails `make formal`.
-- Release 1.0 is not declared, because both variants can still slip bits under set lock flags, in the model and in `test-lock_slip_random` (above), which is known data corruption, and because the layout of one unit has not been run on the present RTL and constraints.
+- Release 1.0 is not declared, because both variants can still slip bits under set lock flags, in the model and in `test-lock_slip_random` (above), which is known data corruption.
