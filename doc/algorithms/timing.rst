@@ -1617,10 +1617,7 @@ Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 We traced the runs below in the bit-exact model at the enable edge of
-their tests, except where a row says otherwise. The traces of seeds 516,
-539 and 8095 ran on the rules up to design review R53, without the settle
-rule and the reference check (R55 and R56). The last column gives the
-figures of the present rules, except in the row of seed 42000.
+their tests, on the present rules except in the row of seed 42000.
 
 .. list-table::
    :header-rows: 1
@@ -1647,25 +1644,30 @@ figures of the present rules, except in the row of seed 42000.
      - Lock at bit 9,712 in the model and first locked beat at bit 9,755
        in the testbench, without a slip
    * - Model, 0.8 Gbit/s -4%, seeds 516 and 539, enable at edges 29 and 42
-     - At the acquisition gains the phase walks from the bit centre to a
-       bit edge over the last 40 to 60 words of a score block. The block
-       still passes (50 and 33 against SCORE_MIN) because its earlier
-       words lie near the centre, and phase lock rises with the phase
-       within a tenth of a bit of the edge (design review R53).
+     - A score block of 128 words passes on its early words (50 and 33
+       against SCORE_MIN), while in its last 20 to 40 words the phase walks
+       from the bit centre to a bit edge at the acquisition gains, with
+       the integrator still 4 to 6 codes above its settled value. The
+       phase detector has almost no gain at the edge, and the clip of
+       design review R53 starts only at phase lock. Seed 516 goes from
+       -0.07 to -0.40 bit over words 1,230 to 1,252 while its last 32
+       words still score +5, and slips 3 bits at words 1,278 to 1,284.
+       Seed 539 reaches the edge at word 1,214, slips once inside the
+       block and again at words 1,239 and 1,241, after phase lock rose at
+       word 1,239.
      - 3 and 2 slips from the first lock at bits 4,953 and 4,954 to bit
        10,000
    * - Model, 0.8 Gbit/s +4%, channel seed 8095, start at bit 1,468,
        enable at edge 47
-     - The first fine event reads -661 eighths, where the integrator
-       before it (code 2,503 against 3,000) gives about -590. It leaves
-       the integrator 61 codes (0.5%) high, which slips one bit every 50
-       words or so. The search and tracking windows take pairs of 68 + 71
-       and 65 + 72 eighths, and we have not traced which end of the
-       spacing is off by the run. One score block passes on that loop (33
-       against SCORE_MIN), and phase lock stays set over 256 words and 5
-       slips until two blocks below zero clear it. The next sync gives a
-       fine event of +80 eighths, which takes the integrator to code
-       2,999, and the run relocks at bit 6,897.
+     - The first tracking window accepts the 8T-9T pair one run before
+       the sync, which outranks the sync by three sixteenths (267 against
+       264), so the first fine event reads -661 eighths where the sync
+       gives -592. It leaves the integrator 61 codes (0.5%) high, which
+       slips one bit every 50 words or so. One score block passes on that
+       loop (33 against SCORE_MIN), and phase lock stays set over 256
+       words and 5 slips until two blocks below zero clear it. The next
+       sync gives a fine event of +80 eighths, which takes the integrator
+       to code 2,999, and the run relocks at bit 6,897.
      - 18 slips from the first phase lock at bit 3,651 to the end of the
        run
    * - ``lock_slip_random``, seed 12704, +4%, DCO_INIT 15000, enable at
@@ -1771,49 +1773,50 @@ was taken for a sync. With the check, 2 of those 8 slip (seeds 33040
 and 37116 above), and the check makes none of a random sample of 150 runs
 from all the sets late.
 
-In variant S we swept the model with the clip of design review R53 and
-without the settle rule and the reference check (R55 and R56):
+In variant S we swept the model on the present rules. A slip counts
+from the first word with phase lock set. The sets are:
 
 - 0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, CTRL.ENABLE at
-  edges 27, 36 and 45 and once more from a random start point with a
-  random edge from 25 to 50, 16,000 bits per run (960 runs),
+  edges 27, 36 and 45, 16,000 bits per run (720 runs),
 - the random-start cases of ``test_target_random_start_slips_s`` and 140
-  more from the same draw at 0.8 and 1.6 Gbit/s, 10,256 bits per run (480
-  runs).
-
-A slip counts while both flags are set.
+  more from the same draw at 0.8 and 1.6 Gbit/s, 16,000 bits per run (480
+  runs),
+- 1.2 Gbit/s ±4%, channel seeds 42000 to 42039, random start points and
+  enable edges from 25 to 50, the first sync after the enable wiped out
+  (40 runs).
 
 .. list-table::
    :header-rows: 1
 
-   * - Runs
-     - By 8,000 bits
+   * - Set
+     - Runs
      - Late
-     - Never
-     - Slip under set flags
-   * - Sweep (960)
-     - 959
-     - 1
+     - Never locked
+     - Slipping
+   * - Enable edges 27, 36 and 45
+     - 720
+     - 3
      - 0
      - 0
-   * - Random start (480)
-     - 477
+   * - Random start
+     - 480
      - 3
      - 0
      - 1
+   * - Wiped, 1.2 Gbit/s
+     - 40
+     - 6
+     - 1
+     - 1
 
-The late run of the sweep is seed 511 at 1.6 Gbit/s +4% (8,339 bits), and
-the late runs from random starts are channel seeds 8212, 8181 and 8515. The
-slip is channel seed 8095 (previous section).
+The late runs of the first set are channel seed 526 at -4% at all three
+rates (bits 8,821, 8,307 and 8,307), which we have not traced. The late
+runs from random starts are channel seeds 8077, 8212 and 8515, and the
+slip is seed 8095 (previous section). In the wiped set seed 42000 at -4%
+slips 393 bits under the flags and never holds both flags, and seeds
+42002, 42007, 42011, 42024, 42027 and 42029 are late.
 
-With the settle rule and the reference check but without the clip, model
-runs of variant S from random start points, set up as those of variant A,
-give 10 late runs and no slip in
-60 wiped runs at 0.8 Gbit/s -4%, and 7 late runs in 40 wiped runs at 1.2
-Gbit/s ±4%, where seed 42000 at -4% also slips under the flags. In 40 runs
-at 1.6 Gbit/s ±4% without a wipe, seed 41017 at +4% is late and slips.
-
-Three rules were measured in the model and are not used:
+Four rules were measured in the model and are not used:
 
 - A clip of the word error from frequency lock (±4 or ±5 before phase
   lock) ends the slips of seeds 516, 539 and 8095. It moves the lock bit by
@@ -1834,6 +1837,15 @@ Three rules were measured in the model and are not used:
   under set flags from bit 7,665, seed 409 at 1.2 Gbit/s +4% locks at bit
   8,896 against 5,124, and variant A seed 7207 at 1.55 Gbit/s +4% at bit
   8,290 against 6,152.
+- A passing score block that sets phase lock only when the next 32 words
+  also score at least zero, with the clip of design review R53 starting at
+  that block, ends the slips of seeds 516 and 539 and changes no outcome
+  of the 720 runs of the first set above. It delays every lock of variant
+  S by 128 bits, and in 480 random-start runs of 10,256 bits it makes
+  channel seed 8197 at 0.8 Gbit/s +4% late (8,024 bits against 7,896).
+  The random-start run of seed 1709 in ``test-lock_random_start`` locks 62
+  bits inside the bound, so the delay alone would take it past the bound,
+  and the rule is not used.
 
 Timing error
 ~~~~~~~~~~~~
