@@ -1810,7 +1810,14 @@ from the first word with phase lock set. The sets are:
      - 1
 
 The late runs of the first set are channel seed 526 at -4% at all three
-rates (bits 8,821, 8,307 and 8,307), which we have not traced. The late
+rates (bits 8,821, 8,307 and 8,307). Noise reads its first two syncs 160
+and 162 eighths long, where the -4% sync averages 150.8. At 0.8 Gbit/s
+the first tracking window then fails ``dev`` (12), and in the two-frame
+window the reference check (design review R56) rejects the first sync
+(``ref_dev`` 10 against TOTAL_TOL), so the correct third sync only
+replaces the reference and the fine event waits for the fourth. Each step
+costs a frame. At 1.6 Gbit/s the second window has no winner instead, and
+the rest is the same. No window takes a wrong pair in these runs. The late
 runs from random starts are channel seeds 8077, 8212 and 8515, and the
 slip is seed 8095 (previous section). In the wiped set seed 42000 at -4%
 slips 393 bits under the flags and never holds both flags, and seeds

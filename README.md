@@ -166,7 +166,7 @@ any other failure, and also when a listed check passes.
 - `test-va_lock_slip_wiped` waives `va_lock_slip_wiped-seed9002-start2368107697fs-minus4 check=lock-time`. With the first sync after the enable wiped out at 0.8 Gbit/s -4% (NCO_INIT 0x8000), seed 9002 locks at bit 8,999 without a slip, past the 8,000-bit bound (see the wiped-sync shares of variant A below).
 - Two rules of this release cost some runs time to lock. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later. In the model seed 1709 of the 1.2 Gbit/s random-start runs at +4% locks at bit 7,938, 62 bits inside the bound, and five of 124 runs at +4% in the review of that rule lost a frame. The same review found that the margin stops seed 7108 only because a placed 8T-8T pair holds the runner-up slot, so a pair one run off the sync can still win a one-frame window.
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
-- Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42, `test-model-targets`) slip 3 and 2 bits, because a score block passes on its early words while the phase walks to a bit edge at the acquisition gains in its last 20 to 40 words, and phase lock rises with the phase there. A confirmation of 32 more words before phase lock removes both slips but delays every lock by 128 bits, which would take testbench seed 1709 of `test-lock_random_start` (7,938 bits) past the bound, so it is not used. Seed 8095 at 0.8 Gbit/s +4% from a random start slips 5 bits by the rule traced under `test-lock_slip_random`. In a model sweep on the present rules (timing notes, Sweep outside the test lists) no run slipped under set flags in 720 runs at 0.8, 1.2 and 1.6 Gbit/s ±4%, channel seeds 500 to 539 and enable edges 27, 36 and 45, where channel seed 526 at -4% is late at all three rates (not traced), and 1 of 480 random-start runs at 0.8 and 1.6 Gbit/s slips (seed 8095) and 3 are late. The testbench random-start tests `test-lock_random_start` and `test-lock_random_start_1600` (20 runs each) show no slip, and `test-lock_slip_random` has one slipping run of 8 (seed 12704 at 1.6 Gbit/s +4%, above).
+- Variant S can slip bits while both lock flags are set, outside the test lists. This is data passed as good. Seeds 516 and 539 at 0.8 Gbit/s -4% (enable at edges 29 and 42, `test-model-targets`) slip 3 and 2 bits, because a score block passes on its early words while the phase walks to a bit edge at the acquisition gains in its last 20 to 40 words, and phase lock rises with the phase there. A confirmation of 32 more words before phase lock removes both slips but delays every lock by 128 bits, which would take testbench seed 1709 of `test-lock_random_start` (7,938 bits) past the bound, so it is not used. Seed 8095 at 0.8 Gbit/s +4% from a random start slips 5 bits by the rule traced under `test-lock_slip_random`. In a model sweep on the present rules (timing notes, Sweep outside the test lists) no run slipped under set flags in 720 runs at 0.8, 1.2 and 1.6 Gbit/s ±4%, channel seeds 500 to 539 and enable edges 27, 36 and 45, where channel seed 526 at -4% is late at all three rates (bits 8,821, 8,307 and 8,307) because noise reads its first two syncs 10 and 12 eighths long, past TOTAL_TOL, so the first tracking window fails `dev` and the reference check of design review R56 then rejects the true first sync, each costing a frame, and 1 of 480 random-start runs at 0.8 and 1.6 Gbit/s slips (seed 8095) and 3 are late. The testbench random-start tests `test-lock_random_start` and `test-lock_random_start_1600` (20 runs each) show no slip, and `test-lock_slip_random` has one slipping run of 8 (seed 12704 at 1.6 Gbit/s +4%, above).
 - Variant A can still slip bits while both lock flags are set after a false frequency lock when the first sync after the enable is lost. In the model, seed 33040 at 0.8 Gbit/s -4% with that sync wiped out and 900 bits at 25% amplitude from bit 14,000 (`wiped_800-seed33040-minus4-dropout`) gets a cross-window confirmation on candidates that are not both syncs, with a fine event of -377 eighths where the channel needs about +644, and phase lock stands over 67 slips until three missed syncs clear frequency lock. Seed 37116 at 1.55 Gbit/s -4% (`wiped_1550-seed37116-minus4`) takes a data pair as the reference that fits the span of the next sync to 7.7 eighths, within TOTAL_TOL, and 47 bits slip under the flags before the strike rule clears phase lock. This is data passed as good. Design review R55 and R56 remove every other slip under set flags that the model sweeps found (timing notes, Sweep outside the test lists), but a data pair can still pass both checks by chance. The same happens in variant S: seed 42000 at 1.2 Gbit/s -4% with the first sync wiped out slips 393 bits under the flags in the model, and 6 more of 40 such runs at 1.2 Gbit/s ±4% are late.
 - With the first sync after the enable wiped out, variant A misses the 8,000-bit lock in 18 of 120 model runs at 0.8 Gbit/s -4% (NCO_INIT 0x8000), 11 of 60 at 1.2 Gbit/s ±4% (one not locked at 16,000 bits) and 15 of 60 at 1.55 Gbit/s -4%, from random start points with enable at edges 25 to 50. The lost sync costs at least a frame, and a first search window that accepts a data pair in its place costs one or two more. The named case `wiped_800-seed30110-minus4` locks at bit 10,567 without a slip. Without a wiped sync every model run from random start points locked within 8,000 bits (60 of 60 at each rate), but those figures are from the model, not the testbench.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
