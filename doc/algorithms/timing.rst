@@ -8,9 +8,10 @@ frame, a zero-crossing phase detector takes an error from every crossing of
 the four sample pairs of a word, and a PI loop filter turns both into the
 DCO word. A lock detector reports frequency and phase lock, switches the
 loop from acquisition to tracking gains and drops back to acquisition when
-lock is lost. Frequency lock comes from the sync spacing. Phase lock comes
-from a score of the phase detector over blocks of words, and the syncs
-then watch for slips. The structure follows the FD, PD, loop filter and
+lock is lost. Frequency lock comes from the sync spacing. Phase lock is
+reported once a score of the phase detector over a block of words has
+passed and the next sync has confirmed the phase, and the syncs then watch
+for slips. The structure follows the FD, PD, loop filter and
 DCO of the parallel data PLL in "Parallel Data Extraction Architecture for
 High-speed Playback of High-density Optical Disc" (Choi), section 2.
 
@@ -274,6 +275,16 @@ Window maximum
      - 0, 1
      - 0
      - the window holds a defect word
+   * - ``near``
+     - 0 to 352
+     - 0
+     - rank of the best wide pair of a tracking window whose reference
+       point lies within ``4*FINE_DEAD`` of the expected sync, 0 when none
+   * - ``ntotal``, ``ndist``
+     - 0 to 176, 0 to 32767
+     - 0
+     - its total, and the distance from its reference point to the start
+       of the next word
 
 An eligible pair with rank *v* that enters the window is a neighbour of
 ``best`` when the pair is a neighbour (``chain = 1`` before step 3b) and
@@ -311,11 +322,17 @@ pair takes ``best``, because its next run is the same. A pair entered
 directly as runner-up is not marked, since ``blast`` follows ``best``
 only. A window never accepts a marked ``best`` (below).
 
-``bdist = min(bdist + 32, 32767)`` and ``rdist = min(rdist + 32, 32767)``
-at every word, ahead of the decision. A window *resets* by setting
-``best``, ``brank``, ``btie``, ``bnext``, ``bdist``, ``runner``,
-``rtotal``, ``rdist``, ``rwide``, ``rnext``, ``bwide``, ``bnarrow``,
-``blast`` and ``wdef`` to 0.
+A tracking window also keeps the best pair near the expected sync. An
+eligible wide pair that enters a tracking window with ``|t - d| <=
+4*FINE_DEAD`` and rank *v* sets ``near = v``, ``ntotal`` and ``ndist =
+d`` from the pair when ``v > near``. Search windows leave these at 0.
+
+``bdist = min(bdist + 32, 32767)``, ``rdist = min(rdist + 32, 32767)`` and
+``ndist = min(ndist + 32, 32767)`` at every word, ahead of the decision. A
+window *resets* by setting ``best``, ``brank``, ``btie``, ``bnext``,
+``bdist``, ``runner``, ``rtotal``, ``rdist``, ``rwide``, ``rnext``,
+``bwide``, ``bnarrow``, ``blast``, ``wdef``, ``near``, ``ntotal`` and
+``ndist`` to 0.
 
 The winner of a window is *accepted* when
 
@@ -611,6 +628,15 @@ tracking window.
    Every close sets ``settle = 0`` and ``unchecked = 0`` after the rules
    below, except where a rule sets them.
 
+   - *Near check.* With ``P = 1``, ``held = 0``, ``settle = 0``, ``wdef =
+     0``, ``near > 0``, ``near >= brank`` and, with ``nspan = t - ndist``,
+     ``|ntotal - 144 - ((nspan * 611) >> 16)| <= TOTAL_TOL``: ``miss =
+     0``, ``frac = 0``, the reference is placed on the near pair
+     (``tsync = ndist - 15456``, ``last_span = 0``, ``frames = 1``),
+     ``held = 1``, ``good = 1`` and ``strike = 0``. No other rule of this
+     close applies. Because ``|nspan| <= 24``, the product term is -1 for a
+     negative ``nspan`` and 0 otherwise.
+
    - The winner passes but the reference does not fit: the winner becomes
      the reference, placed as below, with ``second = 0``, ``unchecked =
      1`` and ``ref_total = best``. Nothing else changes.
@@ -655,6 +681,11 @@ tracking window.
      reference is dropped, ``refok = 0``.
 
    While the window is open (``t <= W + 128``) ``tsync = t``.
+
+   The *reported phase lock*, which drives ``tr_phase_lock``,
+   STATUS.PHASE_LOCK and NOLOCK, is ``plock AND held`` after step 4. It
+   rises only at a confirmed sync inside the dead zone once a score block
+   has passed, and it falls with ``plock``.
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
    ``miss = 0``, ``refok = 0``. This is the loss of frequency lock.
 4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 1
@@ -752,6 +783,26 @@ means that the loop slips, so phase lock clears and the growth of the span
 corrects the frequency. A second wide span that did not grow is a sync a
 run beside the reference, which is placed again without an event.
 
+Phase lock is reported only from the first sync that the reference is held
+on. A score block passes on a loop that still slips slowly, such as a loop
+left 0.1% to 1% off by a fine event taken on a pair beside the sync or on
+a cross-window candidate that is not the sync, or a loop whose phase sits
+at a bit edge. The syncs see such a loop only a frame later, and with the
+score alone every beat in between was passed as good. The span from the
+placed reference to the first confirmed sync in phase lock holds the
+slips of the whole frame since the fine event, so the flag waits for it.
+The cost is the time from the score block to that sync, up to a frame.
+
+The near check keeps that sync from being lost to the rules that guard a
+window before frequency lock. After the fine event the reference predicts
+the sync to a few eighths, and the 8T-9T and 9T-8T pairs beside it lie a
+run away, outside the dead zone. A tie, a lead below SYNC_MARGIN, a run
+outside the narrow band or a marked ``bnext`` therefore does not stop a
+pair near the expected point that also has the highest rank of the window.
+The rank test keeps a pair near the point from standing in for a
+higher-ranked sync elsewhere in the window, as when the reference sits a
+run beside the syncs.
+
 A fine event takes the growth of the span per frame, not the span itself.
 In phase lock the reference runs on past missed syncs, past syncs outside
 PHASE_TOL and past a clear of phase lock by the score, so a span can hold
@@ -841,11 +892,13 @@ longer near lock and sums to about 10. SCORE_MIN sits between the two. A
 block that holds a defect word neither sets nor clears phase lock, so a
 blank shows on STATUS.DEFECT but leaves PHASE_LOCK and NOLOCK as they were
 (PHASE_LOCK then falls only with frequency lock, after MISS_COUNT missed
-syncs). Because a fine event restarts the block, phase lock waits for one
+syncs). Because a fine event restarts the block, ``plock`` waits for one
 whole block of the corrected loop, 512 bits at the reset values. Clearing
 takes a sum below zero, a sustained error of more than about a quarter of a
 bit, rather than one below SCORE_MIN, so a lock with a residual edge offset
-or at a lower SNR is not dropped.
+or at a lower SNR is not dropped. A block that passes sets ``plock`` only.
+The reported phase lock waits for the sync that holds the reference
+(section "Sync timing").
 
 Order within a word
 ~~~~~~~~~~~~~~~~~~~
@@ -1300,13 +1353,13 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   bit 0 is missed. The first search window ends near bit 2,100 and takes
   the sync near bit 1,932 as the reference. The tracking window around
   the sync near bit 3,864 closes some 150 bits after it and gives the fine
-  event and frequency lock, and the block that starts there gives phase
-  lock 512 bits later, near bit 4,550, or a block later if the first block
-  still holds the pull-in. A missed sync costs one frame through the
-  second window, and so does a first spacing with a 9T shift. Two such
-  losses come close to the 8,000-bit target. A first search window that
-  holds two syncs takes the later one as the reference, so it costs no
-  frame.
+  event and frequency lock, the block that starts there passes 512 bits
+  later, and the sync near bit 5,796 holds the reference, so phase lock is
+  reported near bit 5,950. The sync after the enable can lie up to a frame
+  later than this, so a run whose first sync comes late in the frame has
+  less than one frame to spare, and a missed sync or a first spacing with a
+  9T shift then makes it late. A first search window that holds two syncs
+  takes the later one as the reference, so it costs no frame.
 - In phase lock the span of the three-crossing sync point against the
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),

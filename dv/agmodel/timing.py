@@ -130,10 +130,22 @@ class WindowMax:
         self.rwide = 0
         self.rnext = 0
         self.defect = 0
+        self.near = 0  # rank of the best wide pair near the expected sync, 0 when none
+        self.ntotal = 0
+        self.ndist = 0
 
     def age(self):
         self.dist = min(self.dist + 32, DIST_MAX)
         self.rdist = min(self.rdist + 32, DIST_MAX)
+        self.ndist = min(self.ndist + 32, DIST_MAX)
+
+    def enter_near(self, pair, wide):
+        """A pair within the dead zone of the expected sync position."""
+        rank = pair_rank(pair)
+        if wide and rank > self.near:
+            self.near = rank
+            self.ntotal = pair[0]
+            self.ndist = pair[1]
 
     def _second(self, rank, total, dist, wide, after=0):
         self.runner = rank
@@ -381,6 +393,10 @@ class TimingLoop:
         elif not closed:
             if pair is not None and abs(t - pair[1]) <= width:
                 self._enter(pair)
+                if abs(t - pair[1]) <= 4 * f["fine_dead"]:
+                    eligible, wide, _ = self._pair_flags(pair)
+                    if eligible:
+                        window.enter_near(pair, wide)
             elif pair is not None:
                 window.last = 0
             if t >= -width:
@@ -402,6 +418,10 @@ class TimingLoop:
         if winner:
             self.accepted = (window.best, pos)
         settle = self.settle
+        if self._near_check(t, plock_now):
+            self.settle = 0
+            self.unchecked = 0
+            return None
         self.settle = 0
         unchecked = self.unchecked
         fits = not unchecked or abs(self._track_dev(self.ref_total, span)) <= f["total_tol"]
@@ -443,6 +463,27 @@ class TimingLoop:
             self.refok = 0
         self._correction(event, pos)
         return event
+
+    def _near_check(self, t, plock_now):
+        """The first sync in phase lock is sought near the expected position
+        first, where no neighbour of the sync can lie, so that a tie, the
+        margin or a run outside the narrow band does not cost a frame."""
+        window = self.window
+        if not plock_now or self.held or self.settle or window.defect or not window.near:
+            return False
+        if window.near < window.rank:
+            return False
+        span = t - window.ndist
+        if abs(self._track_dev(window.ntotal, span)) > self.fields["total_tol"]:
+            return False
+        self.accepted = (window.ntotal, window.ndist)
+        self.miss = 0
+        self.frac = 0
+        self._place(window.ndist)
+        self.held = 1
+        self.good = 1
+        self.strike = 0
+        return True
 
     def _track_dev(self, total, span):
         """dev of a tracking window, with 611/65536 for 144/15456."""
@@ -689,7 +730,7 @@ class TimingLoop:
         result.update(
             {
                 "freq_lock": self.flock,
-                "phase_lock": self.plock,
+                "phase_lock": int(self.plock and self.held),
                 "phase_error": phase_error,
                 "pair": pair,
                 "sync": self.accepted,
