@@ -483,6 +483,42 @@ def test_target_wiped_first_sync_a():
     check("lock_slips", not slipped, "; ".join(slipped))
 
 
+# REPORTED PHASE LOCK
+# Model sweep runs from random start points that slipped under set lock
+# flags while phase lock rose on a passed score block alone, with the loop
+# still slipping. Phase lock is now reported from the first held sync, and
+# slips count from its rise to the end of the run. The wiped-sync case of
+# seed 37116 above is another of them.
+NAMED_HELD_S = [
+    _named("sweep_800-seed1-plus4", 800, 1, 40000, 34, start_bit=509, bits=WIPED_BITS),
+    # wiped_case places the enable at the 400 MHz clock of variant A. Edge
+    # 30 of the variant S clock comes near bit 1,765, in the same frame.
+    wiped_case(1200, 127013, -40000, 1650, 30),
+]
+NAMED_HELD_A = [
+    _named("sweep_1200-seed111070-plus4", 1200, 111070, 40000, 35, start_bit=1302, bits=WIPED_BITS),
+]
+
+
+def _check_reported(lock, position, case):
+    slips, first = slips_from_lock(lock, position)
+    check("lock_slips", slips == 0, "%d slips after the first lock at bit %.0f" % (slips, first))
+    settled = _settled(lock, position[::4])
+    check("lock_time", settled is not None and settled <= case["deadline"], "lock at %s bits" % settled)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", NAMED_HELD_S, ids=lambda case: case["name"])
+def test_target_held_lock_case_s(case):
+    _check_reported(*lock_trace_s(case), case)
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", NAMED_HELD_A, ids=lambda case: case["name"])
+def test_target_held_lock_case_a(case):
+    _check_reported(*lock_trace_a(case), case)
+
+
 def test_plan_of_the_cases():
     assert all(0 <= start_bit(seed, i) < FRAME_BITS for seed in SEED.values() for i in range(STARTS))
     assert pairs(0) == [-1, -2, -3] and pairs(1) == [1, 2, 3] and pairs(2) == [-1, 1, -2, 2, -3, 3]

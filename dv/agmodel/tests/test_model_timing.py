@@ -1039,6 +1039,277 @@ def test_flywheel_and_loss_of_frequency_lock():
     assert (loop.good, loop.held) == (0, 0)
 
 
+# NEAR CHECK
+def _word(loop, pair=None, defect=0):
+    """One word of the sync timing with plock as it stands."""
+    event = loop._sync_timing(pair, defect, loop.flock, loop.plock)
+    loop._lock_flags(loop.plock, event)
+    return event
+
+
+def _at_span(loop, runs, span, neighbour=0):
+    """A pair formed in the next word whose reference point lies span
+    eighths after the expected sync."""
+    t = loop.tsync + 32
+    return (runs[0] + runs[1], t - span, runs[0], runs[1], neighbour)
+
+
+def _close_window(loop):
+    """Words without pairs up to the close of the tracking window. Returns
+    the fine event error of the close and t at the close."""
+    while True:
+        t = loop.tsync + 32
+        closes = t > (1024 << loop.second) + 128
+        event = _word(loop)
+        if closes:
+            return event, t
+
+
+def _awaiting_hold(plock=1, lock_cfg=C.LOCK_CFG_RESET):
+    """Frequency lock on a reference at 100 and one missed sync since,
+    with the next window open and no sync held yet."""
+    loop = TimingLoop(lock_cfg=lock_cfg)
+    _sync(loop, (144, 100))
+    _advance(loop, 482)
+    _sync(loop, (144, 100))
+    assert (loop.flock, loop.plock, loop.held) == (1, 0, 0)
+    loop.plock = plock
+    _close_window(loop)
+    while loop.tsync + 32 < -96:
+        _word(loop)
+    assert (loop.miss, loop.frames, loop.flywheel) == (1, 2, 0)
+    return loop
+
+
+def _check_held_on(loop, span):
+    """The close holds the reference on the pair at span."""
+    event, t = _close_window(loop)
+    assert event is None
+    assert (loop.plock, loop.held, loop.good, loop.strike, loop.miss, loop.frac) == (1, 1, 1, 0, 0, 0)
+    assert (loop.tsync, loop.last_span, loop.frames) == (t - span - 15456, 0, 1)
+    assert (loop.flock, loop.second, loop.settle, loop.unchecked, loop.flywheel) == (1, 0, 0, 0, 0)
+
+
+def _check_missed(loop, miss=2):
+    """The close finds no sync, and the reference runs on a frame."""
+    event, t = _close_window(loop)
+    assert event is None
+    assert (loop.held, loop.miss, loop.flywheel, loop.tsync) == (0, miss, 1, t - 15456)
+
+
+def test_near_pair_of_the_window_maximum():
+    window = WindowMax()
+    window.enter_near(_runs(72, 72, 300), 0)  # not wide
+    assert (window.near, window.ntotal, window.ndist) == (0, 0, 0)
+    window.enter_near(_runs(70, 70, 300), 1)
+    assert (window.near, window.ntotal, window.ndist) == (280, 140, 300)
+    window.enter_near(_runs(66, 74, 280), 1)  # rank 272
+    window.enter_near(_runs(73, 69, 260), 1)  # rank 280, the first is kept
+    assert (window.near, window.ntotal, window.ndist) == (280, 140, 300)
+    window.enter_near(_runs(72, 72, 250), 1)
+    assert (window.near, window.ntotal, window.ndist) == (288, 144, 250)
+    window.age()
+    assert window.ndist == 282
+    window.ndist = 32760
+    window.age()
+    assert window.ndist == 32767
+    window.reset()
+    assert (window.near, window.ntotal, window.ndist) == (0, 0, 0)
+
+
+@pytest.mark.parametrize("fine_dead", [6, 3])
+def test_near_pairs_are_eligible_wide_pairs_in_the_dead_zone(fine_dead):
+    loop = _awaiting_hold(lock_cfg=C.LOCK_CFG_RESET & 0x0FFFFFFF | fine_dead << 28)
+    zone = 4 * fine_dead
+    window = loop.window
+    _word(loop, _at_span(loop, (70, 70), -zone - 1))
+    _word(loop, _at_span(loop, (70, 70), zone + 1))
+    _word(loop, _at_span(loop, (60, 85), 0))  # run over RUN_HI
+    _word(loop, _at_span(loop, (63, 64), 0))  # total under 2 * RUN_LO
+    assert (window.near, window.best) == (0, 140)
+    t = loop.tsync + 32
+    _word(loop, _at_span(loop, (68, 68), -zone))
+    assert (window.near, window.ntotal, window.ndist) == (272, 136, t + zone)
+    _word(loop, _at_span(loop, (69, 70), zone))
+    assert (window.near, window.ntotal) == (277, 139)
+    assert loop.tsync - window.ndist == zone  # tsync = t while the window is open
+
+    # Search windows keep no near pair
+    search = TimingLoop()
+    search.tsync = -32
+    search._sync_timing(_runs(72, 72, 0), 0, 0, 0)
+    assert (search.window.best, search.window.near) == (144, 0)
+
+
+@pytest.mark.parametrize("plock", [1, 0])
+def test_near_check_holds_a_sync_tied_with_the_pair_after_it(plock):
+    # Runs of 9T, 9T, 8T read 76, 70, 76: the 9T-8T pair ties with the sync
+    # and takes best as the later of the two, so the window has no winner
+    loop = _awaiting_hold(plock)
+    _word(loop, _at_span(loop, (76, 70), -5, neighbour=1))
+    _word(loop, _at_span(loop, (70, 76), 68, neighbour=1))
+    window = loop.window
+    assert (window.tie, window.rank, window.near, window.dist) == (1, 286, 286, window.ndist - 73)
+    assert not window.accepted(8, 1)
+    if plock:
+        _check_held_on(loop, -5)
+    else:
+        _check_missed(loop)
+
+
+def test_near_check_holds_a_sync_that_leads_by_less_than_the_margin():
+    loop = _awaiting_hold()
+    _word(loop, _at_span(loop, (70, 70), -400))  # a data pair, rank 280
+    _word(loop, _at_span(loop, (72, 72), 3))
+    assert (loop.window.rank, loop.window.runner) == (288, 280)
+    assert not loop.window.accepted(8, 1)
+    _check_held_on(loop, 3)
+
+
+def test_near_check_holds_a_sync_with_a_run_outside_the_narrow_band():
+    loop = _awaiting_hold()
+    _word(loop, _at_span(loop, (64, 80), 2))  # the first 9T read 8T
+    assert (loop.window.narrow, loop.window.near) == (0, 272)
+    assert not loop.window.accepted(8, 1)
+    _check_held_on(loop, 2)
+
+
+def test_near_check_holds_a_sync_marked_by_bnext():
+    loop = _awaiting_hold()
+    _word(loop, _at_span(loop, (72, 72), -1))
+    _word(loop, _at_span(loop, (72, 90), 80, neighbour=1))  # the 9T-8T pair, 8T over RUN_HI
+    assert (loop.window.bnext, loop.window.near) == (1, 288)
+    assert not loop.window.accepted(8, 1)
+    _check_held_on(loop, -1)
+
+
+def test_no_hold_on_a_near_pair_below_a_sync_outside_the_dead_zone():
+    # The reference sits a run beside the syncs: the 8T-9T pair lies at the
+    # expected point and the sync a run after it
+    loop = _awaiting_hold()
+    _word(loop, _at_span(loop, (64, 72), 1, neighbour=1))
+    _word(loop, _at_span(loop, (72, 72), 73, neighbour=1))
+    assert (loop.window.near, loop.window.rank) == (264, 288)
+    event, t = _close_window(loop)
+    # The sync passes, and its wide span is a strike
+    assert event is None
+    assert (loop.plock, loop.held, loop.strike, loop.miss) == (1, 0, 1, 0)
+    assert (loop.tsync, loop.last_span, loop.frames) == (t - 15456, 73, 1)
+
+    # A pair of the same rank elsewhere does not stop the near pair
+    loop = _awaiting_hold()
+    _word(loop, _at_span(loop, (72, 72), -600))
+    _word(loop, _at_span(loop, (72, 72), 0))
+    assert (loop.window.rank, loop.window.runner, loop.window.near) == (288, 288, 288)
+    _check_held_on(loop, 0)
+
+
+def test_no_near_check_after_a_cross_window_event():
+    loop = _awaiting_hold()
+    loop.settle = 1
+    _word(loop, _at_span(loop, (76, 70), -5, neighbour=1))
+    _word(loop, _at_span(loop, (70, 76), 68, neighbour=1))
+    _check_missed(loop)
+    assert loop.settle == 0
+
+
+def test_no_near_check_in_a_window_with_a_defect_word():
+    loop = _awaiting_hold()
+    _word(loop, _at_span(loop, (72, 72), 0))
+    _word(loop, defect=1)
+    assert (loop.window.defect, loop.window.near) == (1, 288)
+    _check_missed(loop)
+
+
+def test_no_near_check_once_the_reference_is_held():
+    loop = _phase_locked(100)
+    while loop.tsync + 32 < -96:
+        _word(loop)
+    _word(loop, _at_span(loop, (76, 70), -5, neighbour=1))
+    _word(loop, _at_span(loop, (70, 76), 68, neighbour=1))
+    event, t = _close_window(loop)
+    assert event is None
+    assert (loop.held, loop.good, loop.miss, loop.flywheel, loop.tsync) == (1, 2, 1, 1, t - 15456)
+
+
+# dev of the near pair: (nspan * 611) >> 16 is -1 for nspan from -24 to -1
+# and 0 from 0 to 24. A runner-up within the margin keeps the winner from
+# being accepted, so only the near check can hold the reference.
+@pytest.mark.parametrize(
+    "runs, runner, span, held",
+    [
+        ((76, 76), (74, 74), 0, 1),  # dev 8
+        ((76, 76), (74, 74), 24, 1),  # dev 8
+        ((76, 76), (74, 74), -1, 0),  # dev 9
+        ((76, 76), (74, 74), -24, 0),  # dev 9
+        ((67, 68), (66, 66), -1, 1),  # dev -8
+        ((67, 68), (66, 66), -24, 1),  # dev -8
+        ((67, 68), (66, 66), 0, 0),  # dev -9
+        ((67, 68), (66, 66), 24, 0),  # dev -9
+    ],
+)
+def test_near_check_dev_of_the_near_pair(runs, runner, span, held):
+    loop = _awaiting_hold()
+    _word(loop, _at_span(loop, runner, -500))
+    _word(loop, _at_span(loop, runs, span))
+    assert loop.window.near == loop.window.rank > loop.window.runner > loop.window.rank - 16
+    if held:
+        _check_held_on(loop, span)
+    else:
+        _check_missed(loop)
+
+
+# REPORTED PHASE LOCK
+class _PairsAt:
+    """Stands in for the pair tracker. It forms a 9T-9T pair at the word of
+    each tracking window where t lies in [0, 32), span eighths after the
+    expected sync, for each span given."""
+
+    def __init__(self, loop, spans):
+        self.loop = loop
+        self.spans = list(spans)
+
+    def step(self, defect, positions):
+        t = self.loop.tsync + 32
+        if not (self.loop.refok and 0 <= t < 32 and self.spans):
+            return None
+        return (144, t - self.spans.pop(0), 72, 72, 0)
+
+
+SCORE_UP = [5, -10, 30, 30]  # scores +1 after itself
+SCORE_DOWN = ([-1, -1, -1, -1], [30, 30, 30, 30])  # each scores -1 after the other
+
+
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+def test_reported_phase_lock_waits_for_the_held_sync(model):
+    loop = model()
+    loop.refok = loop.flock = 1
+    loop.tsync = -5000 - 32  # t = -5000 at word 0
+    # A span of 40, the same span a frame later, then a sync on time
+    loop.pairs = _PairsAt(loop, [40, 40, 0])
+    # Block 0 (words 0 to 127) passes. Closes at t > 1152: word 193 runs
+    # on at t = 1176 with a strike, word 676 (t = 1176) places the reference
+    # on its sync at 1136, and word 1160 (t = 1168) holds it.
+    # Blocks 9 and 10 (words 1152 to 1407) fail, and the second clears
+    # plock at word 1407.
+    plock, reported, freq = [], [], []
+    for n in range(1500):
+        word = SCORE_UP if n < 128 else QUIET if n <= 1160 else SCORE_DOWN[n % 2]
+        result = loop.step(word)
+        plock.append(loop.plock)
+        reported.append(result["phase_lock"])
+        freq.append(result["freq_lock"])
+        if n in (193, 676, 1160):
+            assert result["sync"] is not None and result["event"] is None
+        if n == 193:
+            assert (loop.strike, loop.held) == (1, 0)
+        if n == 676:
+            assert (loop.strike, loop.held, loop.tsync) == (0, 0, 1136 - 15456)
+    assert plock == [0] * 127 + [1] * 1280 + [0] * 93
+    assert reported == [0] * 1160 + [1] * 247 + [0] * 93
+    assert freq == [1] * 1500
+
+
 # PHASE SCORE
 def _block(loop, total, flock=1, defect=0):
     """One whole score block summing to total."""
