@@ -10,7 +10,7 @@ RTL_A_F := rtl/ag_prml_a.f
 TOP := ag_prml_top
 HDL_FILES := $(shell find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab formal formal-regs test test-model test-model-targets
+.PHONY: all lint lint-verilator lint-slang lint-format elab formal formal-regs test test-model test-model-targets lock-sweep
 
 all: lint test elab
 
@@ -63,6 +63,11 @@ test-model:
 # The customer's lock target measured on the bit-exact model in closed loop
 test-model-targets:
 	@dv/run_test.sh test-model-targets $(PYTEST) -m target
+
+# Lock sweep of the model from random start points, outside CI
+SWEEP_JOBS ?= 2
+lock-sweep:
+	cd dv/agmodel/tests && JOBS=$(SWEEP_JOBS) $(PYTHON) lock_sweep.py $(SWEEP_SETS)
 
 include dv/vit/vit.mk
 include dv/interp/interp.mk

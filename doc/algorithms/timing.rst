@@ -628,10 +628,11 @@ tracking window.
    Every close sets ``settle = 0`` and ``unchecked = 0`` after the rules
    below, except where a rule sets them.
 
-   - *Near check.* With ``P = 1``, ``held = 0``, ``settle = 0``, ``wdef =
-     0``, ``near > 0``, ``near >= brank`` and, with ``nspan = t - ndist``,
-     ``|ntotal - 144 - ((nspan * 611) >> 16)| <= TOTAL_TOL``: ``miss =
-     0``, ``frac = 0``, the reference is placed on the near pair
+   - *Near check.* With ``P = 1``, ``held = 0``, ``strike = 0``, ``settle
+     = 0``, ``wdef = 0``, ``near > 0``, ``near >= brank`` and, with
+     ``nspan = t - ndist`` and ``ndev = ntotal - 144 - ((nspan * 611) >>
+     16)``, ``-TOTAL_TOL <= ndev <= 2*TOTAL_TOL``: ``miss = 0``, ``frac =
+     0``, the reference is placed on the near pair
      (``tsync = ndist - 15456``, ``last_span = 0``, ``frames = 1``),
      ``held = 1``, ``good = 1`` and ``strike = 0``. No other rule of this
      close applies. Because ``|nspan| <= 24``, the product term is -1 for a
@@ -801,7 +802,12 @@ outside the narrow band or a marked ``bnext`` therefore does not stop a
 pair near the expected point that also has the highest rank of the window.
 The rank test keeps a pair near the point from standing in for a
 higher-ranked sync elsewhere in the window, as when the reference sits a
-run beside the syncs.
+run beside the syncs. The total may read up to twice TOTAL_TOL long,
+because a sync read long would otherwise cost the frame, while the pairs
+that could lie near the point (the 8T-9T pair, an 8T-8T pair, a pair with
+a merged run) read short. After a strike the reference has run on past a
+wide span, and a pair at the run-on point says nothing of the lock, so
+the check waits for ``strike = 0``.
 
 A fine event takes the growth of the span per frame, not the span itself.
 In phase lock the reference runs on past missed syncs, past syncs outside
@@ -1095,7 +1101,7 @@ effect from the next word. ``good`` is 0 whenever ``plock`` is 0:
      - ``KP_TRK``
      - ``KI_TRK``
 
-Phase lock comes a block after the fine event, when the integrator still
+``plock`` comes a block after the fine event, when the integrator still
 holds several codes of the error that the spacing measurement leaves (its
 noise is near 5 codes at 1.6 GHz). The acquisition gains therefore stay on
 for two frames, until the second good sync in phase lock, while the

@@ -467,14 +467,18 @@ class TimingLoop:
     def _near_check(self, t, plock_now):
         """The first sync in phase lock is sought near the expected position
         first, where no neighbour of the sync can lie, so that a tie, the
-        margin or a run outside the narrow band does not cost a frame."""
+        margin or a run outside the narrow band does not cost a frame. After
+        a strike the reference has run on, and a pair at the run-on point is
+        no evidence of a locked loop."""
         window = self.window
-        if not plock_now or self.held or self.settle or window.defect or not window.near:
+        if not plock_now or self.held or self.settle or self.strike or window.defect or not window.near:
             return False
         if window.near < window.rank:
             return False
-        span = t - window.ndist
-        if abs(self._track_dev(window.ntotal, span)) > self.fields["total_tol"]:
+        # Every rival near the point reads shorter than the sync, and a sync
+        # can read long, so the total may lie up to twice TOTAL_TOL above.
+        dev = self._track_dev(window.ntotal, t - window.ndist)
+        if dev < -self.fields["total_tol"] or dev > 2 * self.fields["total_tol"]:
             return False
         self.accepted = (window.ntotal, window.ndist)
         self.miss = 0

@@ -1213,6 +1213,17 @@ def test_no_near_check_after_a_cross_window_event():
     assert loop.settle == 0
 
 
+def test_no_near_check_after_a_strike():
+    loop = _awaiting_hold()
+    loop.strike = 1
+    loop.last_span = 40
+    _word(loop, _at_span(loop, (76, 70), -5, neighbour=1))
+    _word(loop, _at_span(loop, (70, 76), 68, neighbour=1))
+    assert loop.window.near == loop.window.rank
+    _check_missed(loop)
+    assert (loop.held, loop.strike) == (0, 1)
+
+
 def test_no_near_check_in_a_window_with_a_defect_word():
     loop = _awaiting_hold()
     _word(loop, _at_span(loop, (72, 72), 0))
@@ -1233,15 +1244,17 @@ def test_no_near_check_once_the_reference_is_held():
 
 
 # dev of the near pair: (nspan * 611) >> 16 is -1 for nspan from -24 to -1
-# and 0 from 0 to 24. A runner-up within the margin keeps the winner from
-# being accepted, so only the near check can hold the reference.
+# and 0 from 0 to 24, and the pair holds for dev from -TOTAL_TOL to
+# 2*TOTAL_TOL. A runner-up within the margin keeps the winner from being
+# accepted, so only the near check can hold the reference.
 @pytest.mark.parametrize(
     "runs, runner, span, held",
     [
-        ((76, 76), (74, 74), 0, 1),  # dev 8
-        ((76, 76), (74, 74), 24, 1),  # dev 8
-        ((76, 76), (74, 74), -1, 0),  # dev 9
-        ((76, 76), (74, 74), -24, 0),  # dev 9
+        ((80, 80), (78, 78), 0, 1),  # dev 16
+        ((80, 80), (78, 78), 24, 1),  # dev 16
+        ((80, 80), (78, 78), -1, 0),  # dev 17
+        ((80, 80), (78, 78), -24, 0),  # dev 17
+        ((76, 76), (74, 74), -1, 1),  # dev 9
         ((67, 68), (66, 66), -1, 1),  # dev -8
         ((67, 68), (66, 66), -24, 1),  # dev -8
         ((67, 68), (66, 66), 0, 0),  # dev -9
