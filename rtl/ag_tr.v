@@ -242,6 +242,8 @@ module ag_tr (
   wire                      tr_take_pair;
   wire signed [ TIME_W-1:0] tr_pair_span;
   wire        [ RATE_W-1:0] tr_rpos;
+  wire                      tr_near_fits;
+  wire        [ DIST_W-1:0] tr_near_dist;
 
   ag_tr_window u_window (
       .clk                 (clk),
@@ -249,6 +251,7 @@ module ag_tr (
       .regs_enable         (regs_enable),
       .tr_cfg_total_tol    (tr_lock_cfg_q[CFG_TOTAL_TOL+:TOL_W]),
       .tr_cfg_sync_margin  (tr_lock_time_q[TIME_SYNC_MARGIN+:TOL_W]),
+      .tr_cfg_fine_dead    (tr_lock_cfg_q[CFG_FINE_DEAD+:TOL_W]),
       .tr_valid_s3         (tr_valid_s3),
       .tr_defect_s3        (tr_defect_s3),
       .tr_pair_s3          (tr_pair_s3),
@@ -280,10 +283,13 @@ module ag_tr (
       .tr_dist_kept        (tr_dist_kept),
       .tr_take_pair        (tr_take_pair),
       .tr_pair_span        (tr_pair_span),
-      .tr_rpos             (tr_rpos)
+      .tr_rpos             (tr_rpos),
+      .tr_near_fits        (tr_near_fits),
+      .tr_near_dist        (tr_near_dist)
   );
 
   // SYNC SPACING AND LOCK
+  wire              tr_score_lock;
   wire              tr_phase_acquired;
   wire              tr_phase_settled;
   wire              tr_event_s4;
@@ -319,6 +325,8 @@ module ag_tr (
       .tr_take_pair       (tr_take_pair),
       .tr_pair_span       (tr_pair_span),
       .tr_rpos            (tr_rpos),
+      .tr_near_fits       (tr_near_fits),
+      .tr_near_dist       (tr_near_dist),
       .tr_block_pass      (tr_block_pass),
       .tr_block_fail      (tr_block_fail),
       .tr_refok           (tr_refok),
@@ -330,6 +338,7 @@ module ag_tr (
       .tr_event_err_s4    (tr_event_err_s4),
       .tr_freq_lost_s4    (tr_freq_lost_s4),
       .tr_freq_lock       (tr_freq_lock),
+      .tr_score_lock      (tr_score_lock),
       .tr_phase_lock      (tr_phase_lock),
       .tr_phase_acquired  (tr_phase_acquired),
       .tr_phase_settled   (tr_phase_settled),
@@ -354,7 +363,7 @@ module ag_tr (
       .tr_perr_s3       (tr_perr_s3),
       .tr_defect_s3     (tr_defect_s3),
       .tr_marker_s3     (tr_marker_s3),
-      .tr_phase_lock    (tr_phase_lock),
+      .tr_score_lock    (tr_score_lock),
       .tr_phase_acquired(tr_phase_acquired),
       .tr_phase_settled (tr_phase_settled),
       .tr_event_s4      (tr_event_s4),

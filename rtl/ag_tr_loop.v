@@ -14,7 +14,7 @@ module ag_tr_loop (
     tr_perr_s3,
     tr_defect_s3,
     tr_marker_s3,
-    tr_phase_lock,
+    tr_score_lock,
     tr_phase_acquired,
     tr_phase_settled,
     tr_event_s4,
@@ -61,7 +61,7 @@ module ag_tr_loop (
   input wire [PERR_W-1:0] tr_perr_s3;
   input wire tr_defect_s3;
   input wire tr_marker_s3;
-  input wire tr_phase_lock;
+  input wire tr_score_lock;
   input wire tr_phase_acquired;
   input wire tr_phase_settled;
   input wire tr_event_s4;
@@ -121,7 +121,7 @@ module ag_tr_loop (
   // Variant S clips the word error from phase lock to the second good sync. Both flags are
   // registered after the previous word, so the clip sits ahead of the shifters on a path
   // that starts at flops.
-  assign tr_perr_clip_s3 = (VARIANT == AG_VARIANT_S) && tr_phase_lock && !tr_phase_acquired;
+  assign tr_perr_clip_s3 = (VARIANT == AG_VARIANT_S) && tr_score_lock && !tr_phase_acquired;
   assign tr_perr_high_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) > PERR_CLIP);
   assign tr_perr_low_s3 = tr_perr_clip_s3 && ($signed(tr_perr_s3) < -PERR_CLIP);
   assign tr_perr_loop_s3 = tr_perr_high_s3 ? PERR_CLIP : tr_perr_low_s3 ? -PERR_CLIP : tr_perr_s3;

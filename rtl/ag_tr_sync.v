@@ -26,6 +26,8 @@ module ag_tr_sync (
     tr_take_pair,
     tr_pair_span,
     tr_rpos,
+    tr_near_fits,
+    tr_near_dist,
     tr_block_pass,
     tr_block_fail,
     tr_refok,
@@ -37,6 +39,7 @@ module ag_tr_sync (
     tr_event_err_s4,
     tr_freq_lost_s4,
     tr_freq_lock,
+    tr_score_lock,
     tr_phase_lock,
     tr_phase_acquired,
     tr_phase_settled,
@@ -107,6 +110,8 @@ module ag_tr_sync (
   input wire tr_take_pair;
   input wire [TIME_W-1:0] tr_pair_span;  // signed
   input wire [RATE_W-1:0] tr_rpos;
+  input wire tr_near_fits;
+  input wire [DIST_W-1:0] tr_near_dist;
   input wire tr_block_pass;
   input wire tr_block_fail;
   output wire tr_refok;
@@ -118,7 +123,8 @@ module ag_tr_sync (
   output reg signed [SPAN_W-1:0] tr_event_err_s4;
   output reg tr_freq_lost_s4;
   output reg tr_freq_lock;
-  output reg tr_phase_lock;
+  output reg tr_score_lock;  // plock, from the score block until a slip or a loss
+  output reg tr_phase_lock;  // reported, plock once a sync holds the reference
   output wire tr_phase_acquired;
   output wire tr_phase_settled;
   output reg tr_sync_miss;
@@ -172,7 +178,7 @@ module ag_tr_sync (
   // PHASE LOCK AFTER THE SCORE BLOCK OF THE WORD
   wire tr_plock_block;
 
-  assign tr_plock_block = !tr_block_fail && ((tr_block_pass && tr_freq_lock) || tr_phase_lock);
+  assign tr_plock_block = !tr_block_fail && ((tr_block_pass && tr_freq_lock) || tr_score_lock);
 
   // TRACKING WINDOW CLOSE
   wire signed [TIME_W-1:0] tr_width;
@@ -279,8 +285,19 @@ module ag_tr_sync (
       (tr_ref_dev >= -tr_total_tol));
   assign tr_confirm = tr_winner_fits && tr_ref_fits;
   assign tr_replace = tr_winner_fits && !tr_ref_fits;
-  assign tr_track_miss = tr_track_close && !tr_confirm;
   assign tr_search_confirm = tr_search_close && tr_cross;
+
+  // NEAR CHECK
+  // The first sync in phase lock is taken near the expected point ahead of
+  // every other rule of the close, so a tie, the margin or a run outside the
+  // narrow band does not cost it a frame.
+  wire                     tr_near_take;
+  wire signed [TIME_W-1:0] tr_time_near;
+
+  assign tr_near_take = tr_track_close && tr_near_fits && tr_plock_block && !tr_held_q &&
+      !tr_settle_q;
+  assign tr_time_near = $signed({1'b0, tr_near_dist}) - FRAME_LESS_WORD;
+  assign tr_track_miss = tr_track_close && !tr_confirm && !tr_near_take;
 
   // FINE EVENT, from the growth of the span per frame
   wire signed [SPAN_W-1:0] tr_err;
@@ -295,8 +312,8 @@ module ag_tr_sync (
   assign tr_cross_wide = outside(tr_cross_err, tr_dead_wide);
   assign tr_event_span = !tr_refok_q ? tr_cross_wide : tr_grow_wide_q;
   assign tr_span_wide = tr_span_wide_q;
-  assign tr_strike_event = tr_confirm && !tr_settle_q && tr_plock_block && !tr_held_q &&
-      tr_strike_q && tr_span_wide && tr_event_span;
+  assign tr_strike_event = tr_confirm && !tr_near_take && !tr_settle_q && tr_plock_block &&
+      !tr_held_q && tr_strike_q && tr_span_wide && tr_event_span;
   assign tr_strike_beside = tr_confirm && tr_plock_block && !tr_held_q && tr_strike_q &&
       tr_span_wide && !tr_event_span;
   assign tr_event = (((tr_confirm && !tr_settle_q) || tr_search_confirm) && !tr_plock_block &&
@@ -395,6 +412,17 @@ module ag_tr_sync (
           tr_settle_next = tr_event && ((VARIANT == AG_VARIANT_A) || (tr_cross_dist > SETTLE_DIST));
         end
       end
+    end else if (tr_near_take) begin
+      tr_time_next      = tr_time_near;
+      tr_miss_next      = {COUNT_W{1'b0}};
+      tr_held_next      = 1'b1;
+      tr_good_next      = 4'd1;
+      tr_strike_next    = 1'b0;
+      tr_settle_next    = 1'b0;
+      tr_unchecked_next = 1'b0;
+      tr_last_span_next = {TIME_W{1'b0}};
+      tr_frames_next    = FRAMES_ONE;
+      tr_frac_next      = {FRAC_W{1'b0}};
     end else if (tr_replace) begin
       tr_time_next      = tr_time_ref;
       tr_second_next    = 1'b0;
@@ -580,6 +608,7 @@ module ag_tr_sync (
       tr_frames_q     <= FRAMES_ONE;
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
+      tr_score_lock   <= 1'b0;
       tr_phase_lock   <= 1'b0;
       tr_event_s4     <= 1'b0;
       tr_event_err_s4 <= {SPAN_W{1'b0}};
@@ -607,6 +636,7 @@ module ag_tr_sync (
       tr_frames_q     <= FRAMES_ONE;
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
+      tr_score_lock   <= 1'b0;
       tr_phase_lock   <= 1'b0;
       tr_event_s4     <= 1'b0;
       tr_event_err_s4 <= {SPAN_W{1'b0}};
@@ -634,7 +664,8 @@ module ag_tr_sync (
       tr_frames_q     <= tr_frames_next;
       tr_frac_q       <= tr_frac_next;
       tr_freq_lock    <= tr_flock_next;
-      tr_phase_lock   <= tr_plock_next;
+      tr_score_lock   <= tr_plock_next;
+      tr_phase_lock   <= tr_plock_next && tr_held_next;
       tr_event_s4     <= tr_event;
       tr_event_err_s4 <= tr_err;
       tr_freq_lost_s4 <= tr_freq_lock && !tr_flock_next;

@@ -5,6 +5,7 @@ module ag_tr_window (
     regs_enable,
     tr_cfg_total_tol,
     tr_cfg_sync_margin,
+    tr_cfg_fine_dead,
     tr_valid_s3,
     tr_defect_s3,
     tr_pair_s3,
@@ -36,7 +37,9 @@ module ag_tr_window (
     tr_dist_kept,
     tr_take_pair,
     tr_pair_span,
-    tr_rpos
+    tr_rpos,
+    tr_near_fits,
+    tr_near_dist
 );
 
   `include "ag_defs.vh"
@@ -72,6 +75,7 @@ module ag_tr_window (
   input wire regs_enable;
   input wire [COUNT_W-1:0] tr_cfg_total_tol;
   input wire [COUNT_W-1:0] tr_cfg_sync_margin;
+  input wire [COUNT_W-1:0] tr_cfg_fine_dead;
   input wire tr_valid_s3;
   input wire tr_defect_s3;
   input wire tr_pair_s3;
@@ -104,6 +108,8 @@ module ag_tr_window (
   output wire tr_take_pair;
   output wire [TIME_W-1:0] tr_pair_span;  // signed
   output wire [RATE_W-1:0] tr_rpos;
+  output wire tr_near_fits;
+  output wire [DIST_W-1:0] tr_near_dist;
 
   // WINDOW STATE
   reg         [WORDS_W-1:0] tr_swords_q;  // words of the search window
@@ -124,6 +130,12 @@ module ag_tr_window (
   reg                       tr_rwide_q;
   reg                       tr_rnext_q;
   reg                       tr_wdef_q;
+
+  // BEST WIDE PAIR NEAR THE EXPECTED SYNC
+  reg         [ RANK_W-1:0] tr_near_q;  // its rank, zero when none
+  reg         [TOTAL_W-1:0] tr_ntotal_q;
+  reg         [ DIST_W-1:0] tr_naged_q;  // its distance aged by this word
+  reg                       tr_nfits_q;  // its total fits the span at this word
 
   // CANDIDATES OF THE LAST SEARCH WINDOW
   reg                       tr_prev_q;
@@ -380,6 +392,61 @@ module ag_tr_window (
   assign tr_bkept_next = (tr_bdist_next > DIST_KEPT - DIST_STEP) ? DIST_KEPT
       : tr_bdist_next + DIST_STEP;
 
+  // PAIR NEAR THE EXPECTED SYNC
+  // A near pair enters within 4*FINE_DEAD of t, and no reference correction
+  // falls between its entry and a close that can take it, so the span term
+  // of its dev is -1 for a negative span and 0 otherwise. The fit is
+  // registered one word ahead like the span of the maximum.
+  function automatic near_fit;
+    input [TOTAL_W-1:0] total;
+    input late;
+    input [COUNT_W-1:0] tol;
+    reg signed [DEV_W-1:0] dev;
+    reg signed [DEV_W-1:0] tol_wide;
+    begin
+      dev = $signed({2'b00, total}) - SYNC_TOTAL + $signed({{(DEV_W - 1) {1'b0}}, late});
+      tol_wide = $signed({{(DEV_W - COUNT_W) {1'b0}}, tol});
+      near_fit = (dev <= tol_wide) && (dev >= -tol_wide);
+    end
+  endfunction
+
+  wire signed [ TIME_W-1:0] tr_dead_wide;
+  wire signed [   TIME_W:0] tr_near_span_keep;
+  wire                      tr_near_zone;
+  wire                      tr_near_enter;
+  wire        [ RANK_W-1:0] tr_near_next;
+  wire        [TOTAL_W-1:0] tr_ntotal_next;
+  wire        [ DIST_W-1:0] tr_ndist_next;
+  wire        [ DIST_W-1:0] tr_naged_next;
+  wire                      tr_nfits_next;
+
+  assign tr_dead_wide = $signed({{(TIME_W - COUNT_W - 2) {1'b0}}, tr_cfg_fine_dead, 2'b00});
+  assign tr_near_span_keep = $signed(
+      {tr_sync_time[TIME_W-1], tr_sync_time}
+  ) - $signed(
+      {2'b00, tr_naged_q}
+  );
+  assign tr_near_zone = (tr_pair_offset <= tr_dead_wide) && (tr_pair_offset >= -tr_dead_wide);
+  assign tr_near_enter = tr_enter && tr_refok && tr_pair_wide_s3 && tr_near_zone &&
+      (tr_pair_rank_s3 > tr_near_q);
+  assign tr_near_next = tr_near_enter ? tr_pair_rank_s3 : tr_fresh ? {RANK_W{1'b0}} : tr_near_q;
+  assign tr_ntotal_next = tr_near_enter ? tr_pair_total_s3 : tr_fresh ? {TOTAL_W{1'b0}}
+      : tr_ntotal_q;
+  assign tr_ndist_next = tr_near_enter ? {{(DIST_W - PDIST_W) {1'b0}}, tr_pair_dist_s3}
+      : tr_fresh ? {DIST_W{1'b0}} : tr_naged_q;
+  assign tr_naged_next = (tr_ndist_next > DIST_MAX - DIST_STEP) ? DIST_MAX
+      : tr_ndist_next + DIST_STEP;
+  assign tr_nfits_next = tr_near_enter ? near_fit(
+      tr_pair_total_s3, tr_pair_offset[TIME_W-1], tr_cfg_total_tol
+  ) : !tr_fresh && near_fit(
+      tr_ntotal_q, tr_near_span_keep[TIME_W], tr_cfg_total_tol
+  );
+
+  // The near pair takes the close when it ranks at least with the maximum.
+  assign tr_near_fits = !tr_wdef_q && (tr_near_q != {RANK_W{1'b0}}) && (tr_near_q >= tr_brank_q) &&
+      tr_nfits_q;
+  assign tr_near_dist = tr_naged_q;
+
   // SCALED TIMES
   // The constant multiply by 611 is shift-adds from registers, off the close path.
   function automatic [RATE_W-1:0] rate_scaled;
@@ -463,6 +530,10 @@ module ag_tr_window (
       tr_span_rb_q    <= CROSS_OFFSET;
       tr_span_rr_q    <= CROSS_OFFSET;
       tr_rpos_q       <= RATE_WORD;
+      tr_near_q       <= {RANK_W{1'b0}};
+      tr_ntotal_q     <= {TOTAL_W{1'b0}};
+      tr_naged_q      <= DIST_STEP;
+      tr_nfits_q      <= 1'b0;
     end else if (!regs_enable) begin
       tr_swords_q     <= {WORDS_W{1'b0}};
       tr_best_q       <= {TOTAL_W{1'b0}};
@@ -492,6 +563,10 @@ module ag_tr_window (
       tr_span_rb_q    <= CROSS_OFFSET;
       tr_span_rr_q    <= CROSS_OFFSET;
       tr_rpos_q       <= RATE_WORD;
+      tr_near_q       <= {RANK_W{1'b0}};
+      tr_ntotal_q     <= {TOTAL_W{1'b0}};
+      tr_naged_q      <= DIST_STEP;
+      tr_nfits_q      <= 1'b0;
     end else if (tr_valid_s3) begin
       tr_swords_q <= tr_swords_next;
       tr_rpos_q   <= tr_rpos_next;
@@ -526,6 +601,10 @@ module ag_tr_window (
         tr_rwide_q   <= 1'b0;
         tr_rnext_q   <= 1'b0;
         tr_wdef_q    <= 1'b0;
+        tr_near_q    <= {RANK_W{1'b0}};
+        tr_ntotal_q  <= {TOTAL_W{1'b0}};
+        tr_naged_q   <= DIST_STEP;
+        tr_nfits_q   <= 1'b0;
       end else begin
         tr_best_q    <= tr_best_next;
         tr_brank_q   <= tr_brank_next;
@@ -544,6 +623,10 @@ module ag_tr_window (
         tr_rwide_q   <= tr_rwide_next;
         tr_rnext_q   <= tr_rnext_next;
         tr_wdef_q    <= tr_wdef_next;
+        tr_near_q    <= tr_near_next;
+        tr_ntotal_q  <= tr_ntotal_next;
+        tr_naged_q   <= tr_naged_next;
+        tr_nfits_q   <= tr_nfits_next;
       end
 
       tr_prev_q <= tr_prev_next;

@@ -21,6 +21,7 @@ bind ag_tr ag_tr_chk #(
     .regs_nco_max       (regs_nco_max),
     .tr_dco_word        (tr_dco_word),
     .tr_freq_lock       (tr_freq_lock),
+    .tr_score_lock      (tr_score_lock),
     .tr_phase_lock      (tr_phase_lock),
     .tr_clamp_min       (tr_clamp_min),
     .tr_clamp_max       (tr_clamp_max),
@@ -94,5 +95,14 @@ bind ag_tr ag_tr_chk #(
     .tr_span_ahead      (u_sync.tr_span_q),
     .tr_growth_ahead    (u_sync.tr_growth_q),
     .tr_enter           (u_window.tr_enter),
-    .tr_adj_wait        (u_sync.tr_adj_wait_q)
+    .tr_adj_wait        (u_sync.tr_adj_wait_q),
+    .tr_pair_wide_s3    (tr_pair_wide_s3),
+    .tr_pair_span       (tr_pair_span),
+    .tr_near            (u_window.tr_near_q),
+    .tr_ntotal          (u_window.tr_ntotal_q),
+    .tr_naged           (u_window.tr_naged_q),
+    .tr_nfits           (u_window.tr_nfits_q),
+    .tr_near_enter      (u_window.tr_near_enter),
+    .tr_near_take       (u_sync.tr_near_take),
+    .tr_plock_block     (u_sync.tr_plock_block)
 );

@@ -21,6 +21,7 @@ module ag_tr_chk #(
     input logic [NCO_W-1:0] regs_nco_max,
     input logic [DCO_W-1:0] tr_dco_word,
     input logic tr_freq_lock,
+    input logic tr_score_lock,
     input logic tr_phase_lock,
     input logic tr_clamp_min,
     input logic tr_clamp_max,
@@ -94,7 +95,16 @@ module ag_tr_chk #(
     input logic signed [TIME_W-1:0] tr_span_ahead,
     input logic signed [11:0] tr_growth_ahead,
     input logic tr_enter,
-    input logic [1:0] tr_adj_wait
+    input logic [1:0] tr_adj_wait,
+    input logic tr_pair_wide_s3,
+    input logic signed [TIME_W-1:0] tr_pair_span,
+    input logic [RANK_W-1:0] tr_near,
+    input logic [TOTAL_W-1:0] tr_ntotal,
+    input logic [DIST_W-1:0] tr_naged,
+    input logic tr_nfits,
+    input logic tr_near_enter,
+    input logic tr_near_take,
+    input logic tr_plock_block
 );
 
   `include "ag_defs.vh"
@@ -233,18 +243,37 @@ module ag_tr_chk #(
 
   // LOCK FLAGS
   ap_phase_lock_needs_freq_lock :
-  assert property (@(posedge clk) disable iff (!active) tr_phase_lock |-> tr_freq_lock);
+  assert property (@(posedge clk) disable iff (!active) tr_score_lock |-> tr_freq_lock);
 
   ap_lock_changes_on_word :
   assert property (@(posedge clk) disable iff (!active) active_q && ($changed(
       tr_freq_lock
+  ) || $changed(
+      tr_score_lock
   ) || $changed(
       tr_phase_lock
   )) |-> word_q || disabled_q);
 
   ap_cleared_after_disable :
   assert property (@(posedge clk) disable iff (!active)
-      disabled_q |-> !tr_freq_lock && !tr_phase_lock && !tr_clamp_min && !tr_clamp_max);
+      disabled_q |-> !tr_freq_lock && !tr_score_lock && !tr_phase_lock && !tr_clamp_min &&
+      !tr_clamp_max);
+
+  // REPORTED PHASE LOCK
+  // The flag is plock once a sync holds the reference.
+  ap_reported_lock_needs_held_lock :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_phase_lock |-> tr_held && tr_score_lock && tr_freq_lock);
+
+  ap_held_lock_reported :
+  assert property (@(posedge clk) disable iff (!active) tr_held && tr_score_lock |-> tr_phase_lock);
+
+  ap_reported_lock_rises_at_sync :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      tr_phase_lock
+  ) |-> lock_word_q && $past(
+      tr_track_close && tr_plock_block && !tr_held && (tr_confirm || tr_near_take)
+  ));
 
   // PHASE SCORE
   // t of the next word: a reference at least 15456 back, less a correction of at most 512
@@ -307,12 +336,12 @@ module ag_tr_chk #(
   // PHASE LOCK
   ap_phase_lock_rises_on_block :
   assert property (@(posedge clk) disable iff (!active) $rose(
-      tr_phase_lock
+      tr_score_lock
   ) |-> lock_word_q && block_pass_q && flock_before_q);
 
   ap_phase_lock_falls_with_cause :
   assert property (@(posedge clk) disable iff (!active) active_q && $fell(
-      tr_phase_lock
+      tr_score_lock
   ) |-> disabled_q || (lock_word_q && (block_fail_q || slip_q || tr_event_s4 || !tr_freq_lock)));
 
   // Disable clears the sync state
@@ -321,20 +350,20 @@ module ag_tr_chk #(
       disabled_q |-> !tr_event_s4 && tr_miss == 0 && tr_good == 0 && tr_bad == 0 && !tr_refok);
 
   ap_held_needs_phase_lock :
-  assert property (@(posedge clk) disable iff (!active) tr_held |-> tr_phase_lock);
+  assert property (@(posedge clk) disable iff (!active) tr_held |-> tr_score_lock);
 
   ap_good_needs_held :
   assert property (@(posedge clk) disable iff (!active) tr_good != 0 |-> tr_held);
 
   ap_cleared_without_phase_lock :
   assert property (@(posedge clk) disable iff (!active)
-      !tr_phase_lock |-> !tr_held && tr_frac == 0 && tr_good == 0 && tr_bad == 0);
+      !tr_score_lock |-> !tr_held && tr_frac == 0 && tr_good == 0 && tr_bad == 0);
 
   ap_gear_settled_needs_acquired :
   assert property (@(posedge clk) disable iff (!active) tr_phase_settled |-> tr_phase_acquired);
 
   ap_gear_acquired_needs_phase_lock :
-  assert property (@(posedge clk) disable iff (!active) tr_phase_acquired |-> tr_phase_lock);
+  assert property (@(posedge clk) disable iff (!active) tr_phase_acquired |-> tr_score_lock);
 
   // LOOP GEARS
   // The shift amounts of a word follow the good count before it.
@@ -362,7 +391,7 @@ module ag_tr_chk #(
 
   assign perr = int'($signed(tr_perr_s3));
   assign perr_loop = int'($signed(tr_perr_loop_s3));
-  assign perr_clip = (VARIANT == AG_VARIANT_S) && tr_phase_lock && !tr_phase_acquired;
+  assign perr_clip = (VARIANT == AG_VARIANT_S) && tr_score_lock && !tr_phase_acquired;
 
   ap_word_error_clipped :
   assert property (@(posedge clk) disable iff (!active)
@@ -386,10 +415,10 @@ module ag_tr_chk #(
   // make a fine event, and it clears phase lock.
   ap_no_fine_event_in_phase_lock :
   assert property (@(posedge clk) disable iff (!active) lock_word_q && tr_event_s4 && $past(
-      tr_phase_lock
+      tr_score_lock
   ) && !block_fail_q |-> !$past(
       tr_held
-  ) && !tr_phase_lock);
+  ) && !tr_score_lock);
 
   ap_two_frames_before_freq_lock :
   assert property (@(posedge clk) disable iff (!active) tr_second |-> !tr_freq_lock);
@@ -548,7 +577,7 @@ module ag_tr_chk #(
   ap_gear_follows_frames :
   assert property (@(posedge clk) disable iff (!active)
       sync_word && tr_track_close && tr_held && tr_good != 4'd15 |=>
-      !tr_phase_lock || tr_good == $past(
+      !tr_score_lock || tr_good == $past(
       tr_good
   ) + 4'd1);
 
@@ -782,8 +811,8 @@ module ag_tr_chk #(
   ap_settle_window_places_only :
   assert property (@(posedge clk) disable iff (!active)
       sync_word && tr_confirm && tr_settle |=>
-      !tr_event_s4 && !tr_settle && tr_freq_lock && !tr_held && tr_phase_lock == $past(
-      tr_phase_lock
+      !tr_event_s4 && !tr_settle && tr_freq_lock && !tr_held && tr_score_lock == $past(
+      tr_score_lock
   ) && tr_time == TIME_W'($past(
       int'(tr_baged)
   ) - FRAME + 32));
@@ -794,6 +823,82 @@ module ag_tr_chk #(
   ap_settle_needs_reference :
   assert property (@(posedge clk) disable iff (!active) tr_settle |-> tr_refok && tr_freq_lock);
 
+  // NEAR CHECK
+  // The rule is taken again here with the whole span term of dev, from the
+  // window registers at the close.
+  logic window_restart;
+  int   near_span;
+  int   near_dev;
+  logic near_rule;
+  logic near_fits_now;
+
+  assign window_restart = sync_word && (tr_track_close || tr_search_close ||
+      (!tr_refok && tr_defect_s3));
+  assign near_span = int'(tr_time) - int'(tr_naged);
+  assign near_dev = int'(tr_ntotal) - 144 - ((near_span * 611) >>> (tr_second ? 17 : 16));
+  assign near_fits_now = near_dev >= -total_tol && near_dev <= total_tol;
+  assign near_rule = tr_track_close && tr_plock_block && !tr_held && !tr_settle && !tr_wdef &&
+      tr_near != 0 && tr_near >= tr_brank && near_fits_now;
+
+  ap_near_only_in_tracking :
+  assert property (@(posedge clk) disable iff (!active) tr_near != 0 |-> tr_refok);
+
+  ap_near_resets_with_window :
+  assert property (@(posedge clk) disable iff (!active)
+      window_restart |=> tr_near == 0 && tr_ntotal == 0 && tr_naged == DIST_W'(32) && !tr_nfits);
+
+  ap_near_entry_in_dead_zone :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_near_enter |-> tr_enter && tr_refok && tr_pair_wide_s3 && int'(tr_pair_span) >= -fine_dead
+      && int'(tr_pair_span) <= fine_dead);
+
+  ap_near_rank_kept :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && !window_restart && !tr_near_enter |=> $stable(
+      tr_near
+  ) && $stable(
+      tr_ntotal
+  ) && tr_naged == (($past(
+      tr_naged
+  ) > DIST_W'(32767 - 32)) ? DIST_W'(32767) : $past(
+      tr_naged
+  ) + DIST_W'(32)));
+
+  ap_near_rank_grows :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_near_enter |=> tr_near > $past(
+      tr_near
+  ));
+
+  // The RTL takes the span term as -1 or 0, which holds while the near pair
+  // stays within the dead zone of t, and registers the fit a word ahead.
+  ap_near_span_in_dead_zone :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && tr_near != 0 && !tr_settle
+      |-> near_span >= -fine_dead && near_span <= fine_dead);
+
+  ap_near_fit_registered :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close && tr_near != 0 && !tr_settle |-> tr_nfits == near_fits_now);
+
+  ap_near_check_rule :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_track_close |-> tr_near_take == near_rule);
+
+  // A near-check close only places and holds the reference.
+  ap_near_check_no_event :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_near_take |-> !tr_score_restart && !tr_slip);
+
+  ap_near_check_holds_reference :
+  assert property (@(posedge clk) disable iff (!active)
+      sync_word && tr_near_take |=>
+      !tr_event_s4 && !tr_sync_miss && tr_refok && tr_freq_lock && tr_score_lock && tr_phase_lock &&
+      tr_held && tr_good == 4'd1 && tr_miss == 0 && tr_frac == 0 && !tr_settle && !tr_unchecked &&
+      tr_last_span == 0 && tr_frames == 2'd1 && tr_near == 0 && tr_time == TIME_W'($past(
+      int'(tr_naged)
+  ) - FRAME + 32));
+
   // SLIP STATE
   ap_bad_below_unlock_count :
   assert property (@(posedge clk) disable iff (!active) tr_bad < unlock_count);
@@ -803,7 +908,7 @@ module ag_tr_chk #(
 
   ap_slip_clears_phase_lock_only :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_slip |=> !tr_phase_lock && tr_freq_lock && tr_refok && !tr_held);
+      sync_word && tr_slip |=> !tr_score_lock && !tr_phase_lock && tr_freq_lock && tr_refok && !tr_held);
 
   // SPAN GROWTH
   ap_frames_range :
@@ -848,9 +953,19 @@ module ag_tr_chk #(
   cp_held :
   cover property (@(posedge clk) disable iff (!active) $rose(tr_held));
 
+  cp_score_lock :
+  cover property (@(posedge clk) disable iff (!active) $rose(tr_score_lock));
+
+  cp_near_check :
+  cover property (@(posedge clk) disable iff (!active) sync_word && tr_near_take);
+
+  // The near pair takes a close that its winner would have lost.
+  cp_near_check_without_confirm :
+  cover property (@(posedge clk) disable iff (!active) sync_word && tr_near_take && !tr_confirm);
+
   cp_locked_acquisition_gains :
   cover property (@(posedge clk) disable iff (!active)
-      gear_word && tr_phase_lock && !tr_phase_acquired);
+      gear_word && tr_score_lock && !tr_phase_acquired);
 
   cp_word_error_clipped :
   cover property (@(posedge clk) disable iff (!active)
