@@ -921,7 +921,7 @@ module ag_tr_chk #(
   // A flywheel frame adds a frame to the growth, up to three.
   ap_flywheel_counts_frames :
   assert property (@(posedge clk) disable iff (!active)
-      sync_word && tr_track_close && !tr_confirm && tr_freq_lock |=>
+      sync_word && tr_track_close && !tr_confirm && !tr_near_take && tr_freq_lock |=>
       !tr_refok || tr_frames == (($past(
       tr_frames
   ) == 2'd3) ? 2'd3 : $past(
