@@ -360,6 +360,7 @@ class ag_test_select_lock;
     ag_test_lock_d3 d3;
     ag_test_lock_slip_random slip_random;
     ag_test_va_lock_slip_wiped slip_wiped;
+    ag_test_lock_guard guard;
     case (name)
       "lock_random_start": begin
         random_start = new(c, a, x, seed);
@@ -412,6 +413,14 @@ class ag_test_select_lock;
       "va_lock_slip_wiped": begin
         slip_wiped = new(c, a, x, seed);
         return slip_wiped;
+      end
+      "lock_guard": begin
+        guard = new(c, a, x, seed);
+        return guard;
+      end
+      "va_lock_guard": begin
+        guard = new(c, a, x, seed, name, 1'b1);
+        return guard;
       end
       default: return null;
     endcase

@@ -26,10 +26,13 @@ class ag_test_true_bits extends ag_test;
   localparam int WipeLead = 6;  // wiped bits ahead of the sync
   localparam int SyncMargin = 16;  // a sync this close after word 0 may be unseen
   localparam int TopRateMbps = 1550;  // variant A
+  localparam int MarkAsymPpm = 250000;  // extreme asymmetry of the channel notes
+  localparam int AmpAsymPpm = 200000;
 
   bit want_variant_a;
   bit check_delay;  // D = 3 on every beat after lock and settle
   bit check_lock;  // lock time, slips and the bits of locked beats
+  bit exact_enable;  // ENABLE must be performed at the planned edge
   ag_rng draw;
   longint enable_lead;  // edges from the start of the ENABLE write to its edge
   int runs;
@@ -38,6 +41,7 @@ class ag_test_true_bits extends ag_test;
   // RESULTS OF THE LATEST RUN, bits counted from channel edge 0
   ag_channel_cfg cfg;
   string run_name;
+  int run_offset_ppm;  // on the channel, or on NCO_INIT above the top rate
   longint target_edge;
   longint word_bit;  // first sample of word 0
   longint sample_bit[$];  // absolute channel bit of every sample of the run
@@ -94,9 +98,29 @@ class ag_test_true_bits extends ag_test;
   // The channel starts at a point drawn uniformly over one frame. Above the
   // top rate of variant A the offset goes on NCO_INIT and the channel stays
   // nominal.
-  task automatic run_case(int unsigned channel_seed, int rate_mbps, int offset_ppm, bit wipe);
-    longint frame_fs;
+  task automatic run_case(int unsigned channel_seed, int rate_mbps, int offset_ppm, bit wipe,
+                          bit asym = 1'b0);
     longint start_fs;
+    int init;
+    init = set_channel(channel_seed, rate_mbps, offset_ppm);
+    start_fs = longint'(draw.next() >> 1) % (FrameBits * cfg.bit_fs());
+    target_edge = FirstEnable + 4 + draw.below(LastEnable - FirstEnable - 7);
+    exact_enable = 1'b0;
+    run_from(init, start_fs, wipe, asym);
+  endtask
+
+  // A planned run gives the channel bit at edge 0, the part of a bit by
+  // which the channel starts earlier, and the edge of ENABLE.
+  task automatic run_planned(int unsigned channel_seed, int rate_mbps, int offset_ppm,
+                             int start_bit, int start_phase_fs, int enable, bit wipe, bit asym);
+    int init;
+    init = set_channel(channel_seed, rate_mbps, offset_ppm);
+    target_edge = enable;
+    exact_enable = 1'b1;
+    run_from(init, longint'(start_bit) * cfg.bit_fs() + longint'(start_phase_fs), wipe, asym);
+  endtask
+
+  function int set_channel(int unsigned channel_seed, int rate_mbps, int offset_ppm);
     int channel_ppm;
     int init;
     channel_ppm = offset_ppm;
@@ -108,21 +132,29 @@ class ag_test_true_bits extends ag_test;
       end
     end else init = dco_code(rate_mbps);
     cfg = new(channel_seed, rate_mbps, channel_ppm);
-    frame_fs = FrameBits * cfg.bit_fs();
-    start_fs = longint'(draw.next() >> 1) % frame_fs;
+    run_offset_ppm = offset_ppm;
+    return init;
+  endfunction
+
+  task automatic run_from(int init, longint start_fs, bit wipe, bit asym);
+    int percent;
     cfg.start_bit = int'(start_fs / cfg.bit_fs());
     cfg.start_phase_fs = int'(start_fs % cfg.bit_fs());
     cfg.nbits = cfg.start_bit + RunBits + 2 * FrameBits;
-    target_edge = FirstEnable + 4 + draw.below(LastEnable - FirstEnable - 7);
+    if (asym) begin
+      cfg.mark_asym_ppm = MarkAsymPpm;
+      cfg.amp_asym_ppm  = AmpAsymPpm;
+    end
     if (wipe) wipe_first_sync(init);
-    if (offset_ppm < 0)
-      run_name = $sformatf(
-          "%s-seed%0d-start%0dfs-minus%0d", name, channel_seed, start_fs, -offset_ppm / 10000
-      );
-    else
-      run_name = $sformatf(
-          "%s-seed%0d-start%0dfs-plus%0d", name, channel_seed, start_fs, offset_ppm / 10000
-      );
+    percent = run_offset_ppm / 10000;
+    run_name = $sformatf(
+        "%s-seed%0d-start%0dfs-%s%0d",
+        name,
+        cfg.seed,
+        start_fs,
+        percent < 0 ? "minus" : "plus",
+        percent < 0 ? -percent : percent
+    );
     run_failed = 1'b0;
 
     // START
@@ -193,6 +225,11 @@ class ag_test_true_bits extends ag_test;
         enable_edge() >= FirstEnable && enable_edge() <= LastEnable, "enable", $sformatf(
         "ENABLE performed at edge %0d, outside %0d to %0d", enable_edge(), FirstEnable, LastEnable
         ));
+    if (exact_enable)
+      check_run(
+          enable_edge() == planned_edge, "enable", $sformatf(
+          "ENABLE performed at edge %0d, the scenario needs edge %0d", enable_edge(), planned_edge
+          ));
   endtask
 
   // first sampling instant of word 0, which was sampled in the cycle
@@ -570,5 +607,53 @@ class ag_test_va_lock_slip_wiped extends ag_test_true_bits;
     for (int i = 0; i < Starts / 2; i++)
       run_case(seed * 100 + Starts + i, TopRateMbps, -40000, 1'b0);
     summary();
+  endtask
+endclass
+
+// LOCK FLAGS OVER SLIPPING DATA, BOTH VARIANTS
+// Planned runs that slipped under both lock flags in the bit-exact model
+// when phase lock rose on the score alone, then random runs with the first
+// sync after word 0 wiped out or with the extreme asymmetry of the channel
+// notes. Each run checks lock time and slips under PHASE_LOCK.
+class ag_test_lock_guard extends ag_test_true_bits;
+  localparam int RandomWiped = 2;
+  localparam int RandomAsym = 1;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "lock_guard", bit variant_a = 1'b0);
+    super.new(test_name, c, a, x, s, variant_a);
+    check_lock = 1'b1;
+  endfunction
+
+  virtual task body();
+    if (!on_variant()) return;
+    env.time_limit_fs = 64'd2_000_000_000_000;
+    if (want_variant_a) begin
+      run_planned(111070, 1200, 40000, 1302, 0, 35, 1'b0, 1'b0);
+      run_planned(37116, 1550, -40000, 1435, 0, 46, 1'b1, 1'b0);
+    end else begin
+      run_planned(1, 800, 40000, 509, 0, 34, 1'b0, 1'b0);
+      run_planned(127013, 1200, -40000, 1650, 0, 30, 1'b1, 1'b0);
+      run_planned(516, 800, -40000, 0, 0, 29, 1'b0, 1'b0);
+      run_planned(539, 800, -40000, 0, 0, 42, 1'b0, 1'b0);
+      // start of lock_slip_random at this seed, 966,081,842 fs before edge 0
+      run_planned(12704, 1600, 40000, 1607, 335908, 38, 1'b0, 1'b0);
+    end
+    for (int i = 0; i < RandomWiped + RandomAsym; i++) run_random(i, i >= RandomWiped);
+    summary();
+  endtask
+
+  task automatic run_random(int index, bit asym);
+    int rate_mbps;
+    int offset_ppm;
+    case (draw.below(
+        3
+    ))
+      0: rate_mbps = 800;
+      1: rate_mbps = 1200;
+      default: rate_mbps = want_variant_a ? TopRateMbps : 1600;
+    endcase
+    offset_ppm = draw.chance(500) ? 40000 : -40000;
+    run_case(seed * 100 + index, rate_mbps, offset_ppm, !asym, asym);
   endtask
 endclass
