@@ -189,6 +189,19 @@ Every run starts the design's registers from random values
        beats without NOLOCK carry the bits of D = 3 with at most 5% errors
        in all and 40% in any 256 bits. A shifted stretch shows about 55%
        errors, and the first 256 bits after phase lock can show up to 30%.
+   * - ``lock_guard``
+     - The checks of ``lock_slip_random`` on five planned runs, in which a
+       phase lock reported from the phase score alone stands over slipping
+       bits, and three random runs. The planned runs are channel seed 1 at
+       0.8 Gbit/s +4% from bit 509 with CTRL.ENABLE at edge 34, seed 127013
+       at 1.2 Gbit/s -4% from bit 1,650 at edge 30 with the first sync after
+       word 0 wiped out as in ``va_lock_slip_wiped``, seeds 516 and 539 at
+       0.8 Gbit/s -4% from bit 0 at edges 29 and 42, and seed 12704 at 1.6
+       Gbit/s +4% from 966,081,842 fs at edge 38, its start in
+       ``lock_slip_random``. The test checks that CTRL.ENABLE rises at the
+       planned edge. Two random runs have the first sync wiped out and one
+       has the extreme asymmetry of the channel notes, each at 0.8, 1.2 or
+       1.6 Gbit/s from -4% or +4%, drawn from the test seed.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -556,6 +569,13 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        the next one if the first starts within 16 bits of word 0, where it
        may go unseen. The burst is placed from the planned enable edge, and
        the test checks from word 0 that it lies over that sync.
+   * - ``va_lock_guard``
+     - As ``lock_guard`` with NCO_INIT at the nominal step (at 1.55 Gbit/s
+       +4% on NCO_INIT as in ``va_lock_1550``) and channel samples as in
+       ``va_lock_d3``. The planned runs are channel seed 111070 at 1.2
+       Gbit/s +4% from bit 1,302 at edge 35, and seed 37116 at 1.55 Gbit/s
+       -4% from bit 1,435 at edge 46 with the first sync wiped out. The
+       random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
        then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655
@@ -880,13 +900,14 @@ Decisions
   counter aligns on the data. A slip is any later change of the instant to
   bit mapping.
 - The true-bit tests (``lock_d3``, ``va_lock_d3``, ``lock_slip_random``,
-  ``va_lock_slip_wiped``) search no alignment, so a run whose equalizer
+  ``va_lock_slip_wiped``, ``lock_guard``, ``va_lock_guard``) search no alignment, so a run whose equalizer
   settles off centre fails. Each failed check of theirs prints one line,
   ``CHECK-FAIL`` followed by the test, channel seed, start, offset and
   check (for example ``lock_d3-seed8101-start1059962009fs-plus4-d3``), so
   a known failure can be named alone. The checks are ``d3``,
   ``lock-time``, ``slips`` and ``d3-locked``, and ``enable`` and ``wipe``
-  for the scenario itself.
+  for the scenario itself. A planned run fails ``enable`` also when
+  CTRL.ENABLE rises at another edge than the planned one.
 - The status tests compare registers with the model's register trace,
   which gives every register as read after each edge of a run. An APB
   access is performed at an edge that the testbench knows only to within

@@ -35,6 +35,9 @@ class ag_test_true_bits extends ag_test;
   bit exact_enable;  // ENABLE must be performed at the planned edge
   ag_rng draw;
   longint enable_lead;  // edges from the start of the ENABLE write to its edge
+  longint request_edges;  // ENABLE edge less the first edge after the pclk rise of the setup phase
+  longint apb_rise_fs;  // latest rise of pclk
+  bit watching_rises;
   int runs;
   int failed_runs;
 
@@ -71,6 +74,7 @@ class ag_test_true_bits extends ag_test;
     want_variant_a = variant_a;
     draw = new(64'(s) * 7 + 3);
     enable_lead = 7;
+    request_edges = 4;
     env.required_covers = '{"locked_beat"};
   endfunction
 
@@ -137,7 +141,7 @@ class ag_test_true_bits extends ag_test;
   endfunction
 
   task automatic run_from(int init, longint start_fs, bit wipe, bit asym);
-    int percent;
+    int offset_percent;
     cfg.start_bit = int'(start_fs / cfg.bit_fs());
     cfg.start_phase_fs = int'(start_fs % cfg.bit_fs());
     cfg.nbits = cfg.start_bit + RunBits + 2 * FrameBits;
@@ -146,15 +150,15 @@ class ag_test_true_bits extends ag_test;
       cfg.amp_asym_ppm  = AmpAsymPpm;
     end
     if (wipe) wipe_first_sync(init);
-    percent = run_offset_ppm / 10000;
-    run_name = $sformatf(
-        "%s-seed%0d-start%0dfs-%s%0d",
-        name,
-        cfg.seed,
-        start_fs,
-        percent < 0 ? "minus" : "plus",
-        percent < 0 ? -percent : percent
-    );
+    offset_percent = run_offset_ppm / 10000;
+    if (offset_percent < 0)
+      run_name = $sformatf(
+          "%s-seed%0d-start%0dfs-minus%0d", name, cfg.seed, start_fs, -offset_percent
+      );
+    else
+      run_name = $sformatf(
+          "%s-seed%0d-start%0dfs-plus%0d", name, cfg.seed, start_fs, offset_percent
+      );
     run_failed = 1'b0;
 
     // START
@@ -167,6 +171,7 @@ class ag_test_true_bits extends ag_test;
       runs++;
       return;
     end
+    if (exact_enable) align_channel(target_edge);
     env.frontend.attach(env.channel);
     env.scoreboard.channel = env.channel;
     env.scoreboard.start_trace();
@@ -204,14 +209,71 @@ class ag_test_true_bits extends ag_test;
     return env.channel.bit_at(env.frontend.channel_time_fs()) - longint'(cfg.start_bit);
   endfunction
 
-  // ENABLE at a chosen edge, as near as the APB timing allows. The lead
-  // of the write is taken from the run before.
+  // EXACT ENABLE EDGE
+  // The bridge latches the write at the pclk rise of its setup phase, and
+  // ENABLE rises request_edges core edges after the first core edge past
+  // that rise. Both clocks are periodic before the run, so the channel is
+  // attached at an edge from which a pclk rise can lead to the planned
+  // ENABLE edge, and the write is started at the last core edge before
+  // that rise. request_edges is corrected after every planned run.
+  function longint core_period_fs();
+    if (env.frontend.fixed_sample_fs > 0) return 4 * env.frontend.fixed_sample_fs;
+    return 4 * ag_frontend::period_fs(env.frontend.applied_code);
+  endfunction
+
+  function longint edge_fs(longint clock_edge);
+    return env.frontend.edge_time_fs + (clock_edge - env.frontend.clock_edge) * core_period_fs();
+  endfunction
+
+  // first pclk rise at or after an instant
+  function longint rise_from(longint time_fs);
+    longint period;
+    period = 2 * env.apb.half_period_fs;
+    if (time_fs <= apb_rise_fs) return apb_rise_fs;
+    return apb_rise_fs + (time_fs - apb_rise_fs + period - 1) / period * period;
+  endfunction
+
+  // pclk rise of the setup phase that gives ENABLE at an absolute edge, or
+  // -1 if no rise can
+  function longint request_rise(longint enable_edge_abs);
+    longint first;
+    longint rise;
+    first = enable_edge_abs - request_edges;
+    rise  = rise_from(edge_fs(first - 1));
+    return (rise < edge_fs(first)) ? rise : -1;
+  endfunction
+
+  task automatic align_channel(longint planned_edge);
+    if (!watching_rises)
+      fork
+        forever begin
+          @(env.apb.rise);
+          apb_rise_fs = $time;
+        end
+      join_none
+    watching_rises = 1'b1;
+    // the DCO code written before the channel must be in use
+    env.wait_edges(16);
+    while (request_rise(env.frontend.clock_edge + 1 + planned_edge) < 0) env.wait_edges(1);
+  endtask
+
+  // ENABLE at a chosen edge. A random run gets it as near as the APB
+  // timing allows, with the lead of the write taken from the run before.
   task automatic enable_at(longint planned_edge);
     longint enables_before;
     longint start_edge;
+    longint rise;
+    longint expected;
     int idle;
-    while (env.frontend.clock_edge - env.frontend.channel_first_edge < planned_edge - enable_lead)
+    rise = -1;
+    expected = env.frontend.channel_first_edge + planned_edge;
+    if (exact_enable) begin
+      rise = request_rise(expected);
+      while (rise >= 0 && edge_fs(env.frontend.clock_edge + 1) < rise) env.wait_edges(1);
+    end else begin
+      while (env.frontend.clock_edge - env.frontend.channel_first_edge < planned_edge - enable_lead)
       env.wait_edges(1);
+    end
     enables_before = env.in_monitor.enables;
     start_edge = env.frontend.clock_edge - env.frontend.channel_first_edge;
     idle = env.apb.max_idle;
@@ -220,6 +282,7 @@ class ag_test_true_bits extends ag_test;
     env.apb.max_idle = idle;
     while (env.in_monitor.enables == enables_before) env.wait_edges(1);
     enable_lead = enable_edge() - start_edge;
+    if (exact_enable && rise >= 0) request_edges += enable_edge() - planned_edge;
     word_bit = env.channel.bit_at(word_fs(enable_edge())) - longint'(cfg.start_bit);
     check_run(
         enable_edge() >= FirstEnable && enable_edge() <= LastEnable, "enable", $sformatf(
@@ -611,10 +674,10 @@ class ag_test_va_lock_slip_wiped extends ag_test_true_bits;
 endclass
 
 // LOCK FLAGS OVER SLIPPING DATA, BOTH VARIANTS
-// Planned runs that slipped under both lock flags in the bit-exact model
-// when phase lock rose on the score alone, then random runs with the first
-// sync after word 0 wiped out or with the extreme asymmetry of the channel
-// notes. Each run checks lock time and slips under PHASE_LOCK.
+// Planned runs in which a phase lock reported from the score alone stands
+// over slipping bits in the bit-exact model, then random runs with the
+// first sync after word 0 wiped out or with the extreme asymmetry of the
+// channel notes. Each run checks lock time and slips under PHASE_LOCK.
 class ag_test_lock_guard extends ag_test_true_bits;
   localparam int RandomWiped = 2;
   localparam int RandomAsym = 1;
@@ -644,11 +707,11 @@ class ag_test_lock_guard extends ag_test_true_bits;
   endtask
 
   task automatic run_random(int index, bit asym);
+    int rate_index;
     int rate_mbps;
     int offset_ppm;
-    case (draw.below(
-        3
-    ))
+    rate_index = draw.below(3);
+    case (rate_index)
       0: rate_mbps = 800;
       1: rate_mbps = 1200;
       default: rate_mbps = want_variant_a ? TopRateMbps : 1600;
