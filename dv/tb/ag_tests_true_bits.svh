@@ -26,18 +26,25 @@ class ag_test_true_bits extends ag_test;
   localparam int WipeLead = 6;  // wiped bits ahead of the sync
   localparam int SyncMargin = 16;  // a sync this close after word 0 may be unseen
   localparam int TopRateMbps = 1550;  // variant A
+  localparam int MarkAsymPpm = 250000;  // extreme asymmetry of the channel notes
+  localparam int AmpAsymPpm = 200000;
 
   bit want_variant_a;
   bit check_delay;  // D = 3 on every beat after lock and settle
   bit check_lock;  // lock time, slips and the bits of locked beats
+  bit exact_enable;  // ENABLE must be performed at the planned edge
   ag_rng draw;
   longint enable_lead;  // edges from the start of the ENABLE write to its edge
+  longint request_edges;  // ENABLE edge less the first edge after the pclk rise of the setup phase
+  longint apb_rise_fs;  // latest rise of pclk
+  bit watching_rises;
   int runs;
   int failed_runs;
 
   // RESULTS OF THE LATEST RUN, bits counted from channel edge 0
   ag_channel_cfg cfg;
   string run_name;
+  int run_offset_ppm;  // on the channel, or on NCO_INIT above the top rate
   longint target_edge;
   longint word_bit;  // first sample of word 0
   longint sample_bit[$];  // absolute channel bit of every sample of the run
@@ -67,6 +74,7 @@ class ag_test_true_bits extends ag_test;
     want_variant_a = variant_a;
     draw = new(64'(s) * 7 + 3);
     enable_lead = 7;
+    request_edges = 4;
     env.required_covers = '{"locked_beat"};
   endfunction
 
@@ -94,9 +102,29 @@ class ag_test_true_bits extends ag_test;
   // The channel starts at a point drawn uniformly over one frame. Above the
   // top rate of variant A the offset goes on NCO_INIT and the channel stays
   // nominal.
-  task automatic run_case(int unsigned channel_seed, int rate_mbps, int offset_ppm, bit wipe);
-    longint frame_fs;
+  task automatic run_case(int unsigned channel_seed, int rate_mbps, int offset_ppm, bit wipe,
+                          bit asym = 1'b0);
     longint start_fs;
+    int init;
+    init = set_channel(channel_seed, rate_mbps, offset_ppm);
+    start_fs = longint'(draw.next() >> 1) % (FrameBits * cfg.bit_fs());
+    target_edge = FirstEnable + 4 + draw.below(LastEnable - FirstEnable - 7);
+    exact_enable = 1'b0;
+    run_from(init, start_fs, wipe, asym);
+  endtask
+
+  // A planned run gives the channel bit at edge 0, the part of a bit by
+  // which the channel starts earlier, and the edge of ENABLE.
+  task automatic run_planned(int unsigned channel_seed, int rate_mbps, int offset_ppm,
+                             int start_bit, int start_phase_fs, int enable, bit wipe, bit asym);
+    int init;
+    init = set_channel(channel_seed, rate_mbps, offset_ppm);
+    target_edge = enable;
+    exact_enable = 1'b1;
+    run_from(init, longint'(start_bit) * cfg.bit_fs() + longint'(start_phase_fs), wipe, asym);
+  endtask
+
+  function int set_channel(int unsigned channel_seed, int rate_mbps, int offset_ppm);
     int channel_ppm;
     int init;
     channel_ppm = offset_ppm;
@@ -108,20 +136,28 @@ class ag_test_true_bits extends ag_test;
       end
     end else init = dco_code(rate_mbps);
     cfg = new(channel_seed, rate_mbps, channel_ppm);
-    frame_fs = FrameBits * cfg.bit_fs();
-    start_fs = longint'(draw.next() >> 1) % frame_fs;
+    run_offset_ppm = offset_ppm;
+    return init;
+  endfunction
+
+  task automatic run_from(int init, longint start_fs, bit wipe, bit asym);
+    int offset_percent;
     cfg.start_bit = int'(start_fs / cfg.bit_fs());
     cfg.start_phase_fs = int'(start_fs % cfg.bit_fs());
     cfg.nbits = cfg.start_bit + RunBits + 2 * FrameBits;
-    target_edge = FirstEnable + 4 + draw.below(LastEnable - FirstEnable - 7);
+    if (asym) begin
+      cfg.mark_asym_ppm = MarkAsymPpm;
+      cfg.amp_asym_ppm  = AmpAsymPpm;
+    end
     if (wipe) wipe_first_sync(init);
-    if (offset_ppm < 0)
+    offset_percent = run_offset_ppm / 10000;
+    if (offset_percent < 0)
       run_name = $sformatf(
-          "%s-seed%0d-start%0dfs-minus%0d", name, channel_seed, start_fs, -offset_ppm / 10000
+          "%s-seed%0d-start%0dfs-minus%0d", name, cfg.seed, start_fs, -offset_percent
       );
     else
       run_name = $sformatf(
-          "%s-seed%0d-start%0dfs-plus%0d", name, channel_seed, start_fs, offset_ppm / 10000
+          "%s-seed%0d-start%0dfs-plus%0d", name, cfg.seed, start_fs, offset_percent
       );
     run_failed = 1'b0;
 
@@ -135,6 +171,7 @@ class ag_test_true_bits extends ag_test;
       runs++;
       return;
     end
+    if (exact_enable) align_channel(target_edge);
     env.frontend.attach(env.channel);
     env.scoreboard.channel = env.channel;
     env.scoreboard.start_trace();
@@ -172,14 +209,71 @@ class ag_test_true_bits extends ag_test;
     return env.channel.bit_at(env.frontend.channel_time_fs()) - longint'(cfg.start_bit);
   endfunction
 
-  // ENABLE at a chosen edge, as near as the APB timing allows. The lead
-  // of the write is taken from the run before.
+  // EXACT ENABLE EDGE
+  // The bridge latches the write at the pclk rise of its setup phase, and
+  // ENABLE rises request_edges core edges after the first core edge past
+  // that rise. Both clocks are periodic before the run, so the channel is
+  // attached at an edge from which a pclk rise can lead to the planned
+  // ENABLE edge, and the write is started at the last core edge before
+  // that rise. request_edges is corrected after every planned run.
+  function longint core_period_fs();
+    if (env.frontend.fixed_sample_fs > 0) return 4 * env.frontend.fixed_sample_fs;
+    return 4 * ag_frontend::period_fs(env.frontend.applied_code);
+  endfunction
+
+  function longint edge_fs(longint clock_edge);
+    return env.frontend.edge_time_fs + (clock_edge - env.frontend.clock_edge) * core_period_fs();
+  endfunction
+
+  // first pclk rise at or after an instant
+  function longint rise_from(longint time_fs);
+    longint period;
+    period = 2 * env.apb.half_period_fs;
+    if (time_fs <= apb_rise_fs) return apb_rise_fs;
+    return apb_rise_fs + (time_fs - apb_rise_fs + period - 1) / period * period;
+  endfunction
+
+  // pclk rise of the setup phase that gives ENABLE at an absolute edge, or
+  // -1 if no rise can
+  function longint request_rise(longint enable_edge_abs);
+    longint first;
+    longint rise;
+    first = enable_edge_abs - request_edges;
+    rise  = rise_from(edge_fs(first - 1));
+    return (rise < edge_fs(first)) ? rise : -1;
+  endfunction
+
+  task automatic align_channel(longint planned_edge);
+    if (!watching_rises)
+      fork
+        forever begin
+          @(env.apb.rise);
+          apb_rise_fs = $time;
+        end
+      join_none
+    watching_rises = 1'b1;
+    // the DCO code written before the channel must be in use
+    env.wait_edges(16);
+    while (request_rise(env.frontend.clock_edge + 1 + planned_edge) < 0) env.wait_edges(1);
+  endtask
+
+  // ENABLE at a chosen edge. A random run gets it as near as the APB
+  // timing allows, with the lead of the write taken from the run before.
   task automatic enable_at(longint planned_edge);
     longint enables_before;
     longint start_edge;
+    longint rise;
+    longint expected;
     int idle;
-    while (env.frontend.clock_edge - env.frontend.channel_first_edge < planned_edge - enable_lead)
+    rise = -1;
+    expected = env.frontend.channel_first_edge + planned_edge;
+    if (exact_enable) begin
+      rise = request_rise(expected);
+      while (rise >= 0 && edge_fs(env.frontend.clock_edge + 1) < rise) env.wait_edges(1);
+    end else begin
+      while (env.frontend.clock_edge - env.frontend.channel_first_edge < planned_edge - enable_lead)
       env.wait_edges(1);
+    end
     enables_before = env.in_monitor.enables;
     start_edge = env.frontend.clock_edge - env.frontend.channel_first_edge;
     idle = env.apb.max_idle;
@@ -188,11 +282,17 @@ class ag_test_true_bits extends ag_test;
     env.apb.max_idle = idle;
     while (env.in_monitor.enables == enables_before) env.wait_edges(1);
     enable_lead = enable_edge() - start_edge;
+    if (exact_enable && rise >= 0) request_edges += enable_edge() - planned_edge;
     word_bit = env.channel.bit_at(word_fs(enable_edge())) - longint'(cfg.start_bit);
     check_run(
         enable_edge() >= FirstEnable && enable_edge() <= LastEnable, "enable", $sformatf(
         "ENABLE performed at edge %0d, outside %0d to %0d", enable_edge(), FirstEnable, LastEnable
         ));
+    if (exact_enable)
+      check_run(
+          enable_edge() == planned_edge, "enable", $sformatf(
+          "ENABLE performed at edge %0d, the scenario needs edge %0d", enable_edge(), planned_edge
+          ));
   endtask
 
   // first sampling instant of word 0, which was sampled in the cycle
@@ -570,5 +670,53 @@ class ag_test_va_lock_slip_wiped extends ag_test_true_bits;
     for (int i = 0; i < Starts / 2; i++)
       run_case(seed * 100 + Starts + i, TopRateMbps, -40000, 1'b0);
     summary();
+  endtask
+endclass
+
+// LOCK FLAGS OVER SLIPPING DATA, BOTH VARIANTS
+// Planned runs in which a phase lock reported from the score alone stands
+// over slipping bits in the bit-exact model, then random runs with the
+// first sync after word 0 wiped out or with the extreme asymmetry of the
+// channel notes. Each run checks lock time and slips under PHASE_LOCK.
+class ag_test_lock_guard extends ag_test_true_bits;
+  localparam int RandomWiped = 2;
+  localparam int RandomAsym = 1;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "lock_guard", bit variant_a = 1'b0);
+    super.new(test_name, c, a, x, s, variant_a);
+    check_lock = 1'b1;
+  endfunction
+
+  virtual task body();
+    if (!on_variant()) return;
+    env.time_limit_fs = 64'd2_000_000_000_000;
+    if (want_variant_a) begin
+      run_planned(111070, 1200, 40000, 1302, 0, 35, 1'b0, 1'b0);
+      run_planned(37116, 1550, -40000, 1435, 0, 46, 1'b1, 1'b0);
+    end else begin
+      run_planned(1, 800, 40000, 509, 0, 34, 1'b0, 1'b0);
+      run_planned(127013, 1200, -40000, 1650, 0, 30, 1'b1, 1'b0);
+      run_planned(516, 800, -40000, 0, 0, 29, 1'b0, 1'b0);
+      run_planned(539, 800, -40000, 0, 0, 42, 1'b0, 1'b0);
+      // start of lock_slip_random at this seed, 966,081,842 fs before edge 0
+      run_planned(12704, 1600, 40000, 1607, 335908, 38, 1'b0, 1'b0);
+    end
+    for (int i = 0; i < RandomWiped + RandomAsym; i++) run_random(i, i >= RandomWiped);
+    summary();
+  endtask
+
+  task automatic run_random(int index, bit asym);
+    int rate_index;
+    int rate_mbps;
+    int offset_ppm;
+    rate_index = draw.below(3);
+    case (rate_index)
+      0: rate_mbps = 800;
+      1: rate_mbps = 1200;
+      default: rate_mbps = want_variant_a ? TopRateMbps : 1600;
+    endcase
+    offset_ppm = draw.chance(500) ? 40000 : -40000;
+    run_case(seed * 100 + index, rate_mbps, offset_ppm, !asym, asym);
   endtask
 endclass
