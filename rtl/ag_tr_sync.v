@@ -295,7 +295,7 @@ module ag_tr_sync (
   wire signed [TIME_W-1:0] tr_time_near;
 
   assign tr_near_take = tr_track_close && tr_near_fits && tr_plock_block && !tr_held_q &&
-      !tr_settle_q;
+      !tr_strike_q && !tr_settle_q;
   assign tr_time_near = $signed({1'b0, tr_near_dist}) - FRAME_LESS_WORD;
   assign tr_track_miss = tr_track_close && !tr_confirm && !tr_near_take;
 

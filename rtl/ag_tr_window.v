@@ -395,18 +395,21 @@ module ag_tr_window (
   // PAIR NEAR THE EXPECTED SYNC
   // A near pair enters within 4*FINE_DEAD of t, and no reference correction
   // falls between its entry and a close that can take it, so the span term
-  // of its dev is -1 for a negative span and 0 otherwise. The fit is
-  // registered one word ahead like the span of the maximum.
+  // of its dev is -1 for a negative span and 0 otherwise. The fit allows a
+  // total read long by up to twice TOTAL_TOL and is registered one word
+  // ahead like the span of the maximum.
   function automatic near_fit;
     input [TOTAL_W-1:0] total;
     input late;
     input [COUNT_W-1:0] tol;
     reg signed [DEV_W-1:0] dev;
     reg signed [DEV_W-1:0] tol_wide;
+    reg signed [DEV_W-1:0] tol_long;
     begin
       dev = $signed({2'b00, total}) - SYNC_TOTAL + $signed({{(DEV_W - 1) {1'b0}}, late});
       tol_wide = $signed({{(DEV_W - COUNT_W) {1'b0}}, tol});
-      near_fit = (dev <= tol_wide) && (dev >= -tol_wide);
+      tol_long = $signed({{(DEV_W - COUNT_W - 1) {1'b0}}, tol, 1'b0});
+      near_fit = (dev <= tol_long) && (dev >= -tol_wide);
     end
   endfunction
 

@@ -45,6 +45,7 @@ bind ag_tr ag_tr_chk #(
     .tr_slip            (u_sync.tr_slip),
     .tr_second          (u_sync.tr_second_q),
     .tr_held            (u_sync.tr_held_q),
+    .tr_strike          (u_sync.tr_strike_q),
     .tr_settle          (u_sync.tr_settle_q),
     .tr_unchecked       (u_sync.tr_unchecked_q),
     .tr_ref_total       (u_sync.tr_ref_total_q),

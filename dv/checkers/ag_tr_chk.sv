@@ -45,6 +45,7 @@ module ag_tr_chk #(
     input logic tr_slip,
     input logic tr_second,
     input logic tr_held,
+    input logic tr_strike,
     input logic tr_settle,
     input logic tr_unchecked,
     input logic [TOTAL_W-1:0] tr_ref_total,
@@ -836,8 +837,9 @@ module ag_tr_chk #(
       (!tr_refok && tr_defect_s3));
   assign near_span = int'(tr_time) - int'(tr_naged);
   assign near_dev = int'(tr_ntotal) - 144 - ((near_span * 611) >>> (tr_second ? 17 : 16));
-  assign near_fits_now = near_dev >= -total_tol && near_dev <= total_tol;
-  assign near_rule = tr_track_close && tr_plock_block && !tr_held && !tr_settle && !tr_wdef &&
+  assign near_fits_now = near_dev >= -total_tol && near_dev <= 2 * total_tol;
+  assign near_rule = tr_track_close && tr_plock_block && !tr_held && !tr_strike && !tr_settle &&
+      !tr_wdef &&
       tr_near != 0 && tr_near >= tr_brank && near_fits_now;
 
   ap_near_only_in_tracking :
