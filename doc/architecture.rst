@@ -172,7 +172,8 @@ number of registers between the unit's input and the signal.
      - 1, 1
      - ``ag_tr``
      - ``ag_regs``, ``ag_out``, and ``ag_eq`` for ``tr_phase_lock``
-     - lock state. The phase lock of word *m* loads at the edge at which
+     - lock state. ``tr_phase_lock`` is the reported phase lock of the
+       timing notes. The phase lock of word *m* loads at the edge at which
        word *m* reaches ``eq_word_s4``, which the adaptive loops rely on
    * - ``tr_clamp_min``, ``tr_clamp_max``
      - 1, 1

@@ -18,7 +18,11 @@ gave R50. A sweep of the model outside the test lists gave R51, and the
 slips under set flags that it still found gave R53. A core reset against
 the APB answer, worked through at the sign-off clocks, gave R52. A sweep
 of the adapted equalizer from random start points gave R54, and a sweep
-of variant A with the first sync wiped out gave R55 and R56.
+of variant A with the first sync wiped out gave R55 and R56. The slips
+under set flags left after that were taken up by reporting phase lock
+from the first sync that holds the reference, and the review of that
+change, from the requirements, the plan and the change alone, gave R57 to
+R60.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -723,3 +727,66 @@ of them pass.
      - the named model cases ``wiped_800-seed30176-minus4``,
        ``wiped_800-seed30233-minus4``, ``wiped_1200-seed36026-minus4``,
        ``ap_confirm_needs_fitting_reference``, ``test-model-targets``
+   * - R57
+     - Both variants, random start points, with and without the first sync
+       wiped out. A score block passed on a loop that still slipped slowly,
+       left 0.1% to 1% off by a fine event on a pair beside the sync or on
+       a cross-window candidate that was not the sync, or with its phase
+       at a bit edge, and PHASE_LOCK rose. Bits slipped under both flags
+       until a strike, a slip report or three missed syncs cleared phase
+       lock a frame or more later: testbench seed 12704 at 1.6 Gbit/s +4%
+       (11 slips), and in the model seeds 127013 (S, 1.2 Gbit/s -4%,
+       wiped, 156 slips), 111070 (A, 1.2 Gbit/s +4%, 6 slips), 37116 (A,
+       1.55 Gbit/s -4%, wiped, 46 slips) and 516 (S, 0.8 Gbit/s -4%, 3
+       slips).
+     - high
+     - Phase lock is reported (``tr_phase_lock``, STATUS.PHASE_LOCK,
+       NOLOCK) only from the first confirmed sync in phase lock that holds
+       the reference, whose span covers the frame since the fine event.
+       The near check takes that sync near the expected point past a tie,
+       the margin, the narrow band and ``bnext``. The internal ``plock``
+       still sets the gears and the clip. The reported lock comes up to a
+       frame later, and more runs miss 8,000 bits (README, Known issues).
+     - ``test-lock_guard``, ``test-va_lock_guard``,
+       ``test-lock_slip_random``, ``test_target_held_lock_case_s``,
+       ``test_target_held_lock_case_a``, the near-check tests of
+       ``test_model_timing``, ``make lock-sweep``
+   * - R58
+     - Variant S, seed 8027 at 0.8 Gbit/s +4% (start bit 1,052, enable
+       at edge 31). The first sync in phase lock read 153 eighths at a
+       span of -9, so ``dev`` was 10, past TOTAL_TOL. The near check and
+       the window both missed it, and the reported lock came a frame later
+       (bit 8,760 against 5,412). Eight of 600 random-start runs lost a
+       frame this way.
+     - medium
+     - The near pair may read up to twice TOTAL_TOL long. The pairs that
+       can lie near the expected point (the 8T-9T pair, an 8T-8T pair, a
+       pair with a merged run) read short, and a sync can read long.
+       Seed 8027 now locks at bit 6,827.
+     - ``test_near_check_dev_of_the_near_pair``,
+       ``ap_near_fit_registered``, ``make lock-sweep``
+   * - R59
+     - Worked through the rules, not seen in a run. After a strike the
+       reference runs on past a wide span. If the loop slips and the next
+       sync is ineligible (its second run merged over a missed 2T), a
+       wide data pair at the run-on point can pass the rank and total
+       tests of the near check, and the reported lock rises on a slipping
+       loop.
+     - low
+     - The near check needs ``strike = 0``.
+     - ``test_no_near_check_after_a_strike``, ``ap_near_check_rule``
+   * - R60
+     - Variant S. Seed 111189 of ``make lock-sweep`` at 0.8 Gbit/s +4%
+       (start bit 1,574, enable at edge 44): the first close after the
+       fine event had a span of 23 eighths, inside the dead zone of 24,
+       so no second event followed, and the sync that held the reference
+       had a span of 22. The loop drifted about 0.14%, and 5 bits slipped
+       under the reported lock. Seed 8359 at 1.6 Gbit/s +4% (start bit
+       685, enable at edge 36) held at a span of -6 with its phase near a
+       bit edge under the clip, and one bit slipped half a frame later.
+     - high
+     - None in this release (README, Known issues). A FINE_DEAD of 3
+       removes the slip of seed 111189, but it made 17 of 150 variant A
+       random-start runs of ``make lock-sweep`` late against 6, so the
+       reset value stays.
+     - ``make lock-sweep`` (set S-random)

@@ -646,13 +646,18 @@ behaviour of the model unchanged, word for word.
   waits, from the error and lag of the event word.
 - The corrected reference time is formed beside the lock decision, since
   a correction always falls in an open window.
+- The near pair keeps its own aged distance and a fit bit, registered on
+  every word from its total and the sign of its span. A near pair lies
+  within 4*FINE_DEAD of t and no correction falls between its entry and a
+  close that can take it, so the span term of its ``dev`` is -1 or 0 and
+  needs no multiplier.
 - The LOCK_CFG and LOCK_TIME fields are copied into ``ag_tr``, because
   they are static while the block is enabled.
 
-The checker ``ag_tr_chk`` asserts the two rules that the retiming relies
-on (the word before a close, the correction in an open window) and
-compares the registered span, growth and aged distances with their
-definitions.
+The checker ``ag_tr_chk`` asserts the rules that the retiming relies on
+(the word before a close, the correction in an open window, the near span
+within the dead zone at a close) and compares the registered span,
+growth, aged distances and near fit with their definitions.
 
 We measured the floorplan stage of both variants with the stock flow,
 before and after the retiming, in a build folder outside the repository:

@@ -1306,7 +1306,9 @@ class ag_test_reset extends ag_test;
     cfg.nbits = 20000;
     env.sink.mode = AG_READY_BURSTS;
     env.start_run(cfg, 15000);
-    env.wait_edges(500);
+    // past the reported lock near bit 6,000, so that the reset meets the
+    // adapting loops
+    env.wait_edges(1700);
     resets_before = env.in_monitor.resets;
     fork
       env.apb.access(1'b1, AG_REG_COEF0 + 4, 32'h22, 4'hF, unused, status);

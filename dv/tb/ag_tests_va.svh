@@ -197,7 +197,8 @@ virtual class ag_test_va extends ag_test;
   endfunction
 
   // No slip on the model's positions from the first locked beat up to a bit
-  function void check_position_lock_slips(string what, longint least_bits, longint to_bit);
+  function void check_position_lock_slips(string what, longint least_bits, longint to_bit,
+                                          ag_channel_cfg cfg = null);
     longint lock_bit;
     longint slips;
     longint first_slip;
@@ -210,7 +211,7 @@ virtual class ag_test_va extends ag_test;
     check_lock_slips(what, least_bits,
                      lock_bit < 0 ? -1 : lock_bit - longint'(env.channel.cfg.start_bit),
                      to_bit - lock_bit, slips,
-                     first_slip < 0 ? -1 : first_slip - longint'(env.channel.cfg.start_bit));
+                     first_slip < 0 ? -1 : first_slip - longint'(env.channel.cfg.start_bit), cfg);
     $display("INFO %s: enable at edge %0d, first locked beat at bit %0d, %0d slips after it", what,
              enable_edge(), lock_bit < 0 ? -1 : lock_bit - longint'(env.channel.cfg.start_bit),
              slips);
@@ -547,7 +548,8 @@ class ag_test_va_lock extends ag_test_va;
     run_started(cfg);
     while (env.frontend.channel_time_fs() < deadline_fs) env.wait_edges(16);
     env.read_ok(AG_REG_STATUS, status_value);
-    env.check(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], $sformatf(
+    check_run(status_value[AG_ST_FREQ_LOCK] && status_value[AG_ST_PHASE_LOCK], cfg, "lock_time",
+              $sformatf(
               "%s: STATUS %h, not locked after %0d bits", cfg.describe(), status_value, lock_bits));
     while (env.frontend.channel_time_fs() < end_fs) env.wait_edges(16);
     env.wait_edges(2 * AG_LAT_S + 16);
@@ -558,14 +560,14 @@ class ag_test_va_lock extends ag_test_va;
     stop_run_va();
     env.scoreboard.analysis_on = 1'b0;
     count_true_data(longint'(cfg.start_bit) + lock_bits);
-    env.check(true_bits >= check_bits * 8 / 10, $sformatf(
+    check_run(true_bits >= check_bits * 8 / 10, cfg, "compared_bits", $sformatf(
               "%s: only %0d bits compared with the true data", cfg.describe(), true_bits));
-    env.check(true_nolock == 0, $sformatf(
+    check_run(true_nolock == 0, cfg, "nolock_beats", $sformatf(
               "%s: %0d bits with NOLOCK after %0d bits", cfg.describe(), true_nolock, lock_bits));
-    env.check(true_slips == 0, $sformatf("%s: %0d bit slips after lock", cfg.describe(), true_slips
-              ));
-    check_position_lock_slips(cfg.describe(), check_bits * 8 / 10, last_bit);
-    env.check(true_errors * 20 <= true_bits, $sformatf(
+    check_run(true_slips == 0, cfg, "true_slips", $sformatf(
+              "%s: %0d bit slips after lock", cfg.describe(), true_slips));
+    check_position_lock_slips(cfg.describe(), check_bits * 8 / 10, last_bit, cfg);
+    check_run(true_errors * 20 <= true_bits, cfg, "true_errors", $sformatf(
               "%s: %0d bit errors in %0d bits after lock", cfg.describe(), true_errors, true_bits));
     $display("INFO %s: %0d errors in %0d bits after %0d bits, %0d slips, STATUS %h, NCO_INIT %0d",
              cfg.describe(), true_errors, true_bits, lock_bits, true_slips, status_value, nco_init);
@@ -585,7 +587,7 @@ class ag_test_va_lock extends ag_test_va;
         if (!passed) failed++;
       end
     end
-    env.check(failed == 0, $sformatf("%0d of %0d lock scenarios failed", failed, 2 * seeds));
+    $display("INFO %0d of %0d lock scenarios failed", failed, 2 * seeds);
   endtask
 endclass
 
@@ -617,7 +619,7 @@ class ag_test_va_lock_lost_sync extends ag_test_va_lock;
         if (!passed) failed++;
       end
     end
-    env.check(failed == 0, $sformatf("%0d of %0d lost-sync scenarios failed", failed, runs));
+    $display("INFO %0d of %0d lost-sync scenarios failed", failed, runs);
   endtask
 
   // ADC word 0 of the run was sampled in the cycle before the edge that

@@ -490,10 +490,16 @@ def test_target_wiped_first_sync_a():
 # slips count from its rise to the end of the run. The wiped-sync case of
 # seed 37116 above is another of them.
 NAMED_HELD_S = [
-    _named("sweep_800-seed1-plus4", 800, 1, 40000, 34, start_bit=509, bits=WIPED_BITS),
     # wiped_case places the enable at the 400 MHz clock of variant A. Edge
     # 30 of the variant S clock comes near bit 1,765, in the same frame.
     wiped_case(1200, 127013, -40000, 1650, 30),
+]
+# Random-start runs that still slip under the reported lock (design review
+# R60): a span inside the dead zone left the loop drifting in the first,
+# and the phase sat near a bit edge under the clip in the second.
+NAMED_HELD_S += [
+    _named("lock_sweep_800-seed111189-plus4", 800, 111189, 40000, 44, start_bit=1574, bits=WIPED_BITS),
+    _named("random_start_1600-seed8359-plus4", 1600, 8359, 40000, 36, start_bit=685, bits=WIPED_BITS),
 ]
 NAMED_HELD_A = [
     _named("sweep_1200-seed111070-plus4", 1200, 111070, 40000, 35, start_bit=1302, bits=WIPED_BITS),
