@@ -190,9 +190,9 @@ Every run starts the design's registers from random values
        in all and 40% in any 256 bits. A shifted stretch shows about 55%
        errors, and the first 256 bits after phase lock can show up to 30%.
    * - ``lock_guard``
-     - The checks of ``lock_slip_random`` on five planned runs, in which a
-       phase lock reported from the phase score alone stands over slipping
-       bits, and three random runs. The planned runs are channel seed 1 at
+     - The checks of ``lock_slip_random`` on five planned runs, three of
+       which (seeds 127013, 516 and 12704) slipped under a phase lock
+       reported from the phase score alone, and three random runs. The planned runs are channel seed 1 at
        0.8 Gbit/s +4% from bit 509 with CTRL.ENABLE at edge 34, seed 127013
        at 1.2 Gbit/s -4% from bit 1,650 at edge 30 with the first sync after
        word 0 wiped out as in ``va_lock_slip_wiped``, seeds 516 and 539 at
@@ -663,7 +663,7 @@ its command ends with exit code 0 and the README lists no known issue for
 it. ``make summary`` prints every result line and closes with the number
 of tests passed and failed and how many of the failures were waived.
 
-A failed check of a lock run in variant S is named on a line of its own,
+A failed check of a lock run is named on a line of its own,
 with the test, the channel seed, the offset and the check, as in
 ``CHECK-FAIL lock_1200 seed=409 ppm=+40000 check=lock_time``. The model
 lock cases name a failed check by the pytest node id of the case, as in
@@ -698,6 +698,9 @@ them, named or not.
    * - ``lock_slips``
      - a sampling instant skips or repeats a channel bit after the first
        locked beat (testbench) or the first lock (model)
+   * - ``true_slips``, ``true_errors``
+     - the bits after the lock bound hold a slip, or more than 5% of them
+       are wrong, against the channel bits (variant A lock tests)
    * - ``bit_errors``
      - the compared bits have more errors than the lock tests accept
    * - ``d3``

@@ -1002,7 +1002,9 @@ bits and ``tail_words`` = 4,000, they gave medians of 2.7% and 2.8% of *T*
 and a largest run of 3.7% and 6.4%, against 2.7% and 3.1% with the reset
 gains and 1.5% and 2.0% with the fraction dropped.
 
-The figures of both choices are below. The model lock runs are
+The figures of both choices are below. They were taken on earlier lock
+rules, before phase lock waited for the held sync, so their lock counts
+are not the present results (section "Closed-loop results"). The model lock runs are
 ``lock_study`` with CTRL.ENABLE at edges 26, 31, 36, 41 and 46 (200 runs per
 rate). The model timing error is ``lock_run`` with 64,000 bits and
 ``tail_words`` = 8,000 on channel seeds 100 · *s* + *i*, *i* = 0 to 3, at
@@ -1144,8 +1146,13 @@ variant A.
 The clip caps the proportional step at 64 codes at the reset gains, so a
 loop that passes the score while it still slips slowly (a frequency error
 of about 0.5%, as a fine event one run off leaves) cannot pull in under
-it. The clip starts at phase lock and not at frequency lock for the reason
-given in section "Sweep outside the test lists".
+it. Such a loop is caught at the sync after the score block, before phase
+lock is reported. The clip starts at ``plock`` and not at frequency lock.
+A clip from frequency lock (±4 or ±5 before ``plock``) was measured on
+the rules before phase lock waited for the held sync. It moved the lock
+bit by more than 100 bits in 72 of 960 model runs and made channel seed
+405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits under set
+flags.
 
 The tracking gains set the steady-state timing error. In lock at 20 dB the
 word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
@@ -1481,10 +1488,8 @@ time when both flags are set there. The tests watch the sampling instants
 for slips from the first beat presented without NOLOCK, and variant A
 counts them on the NCO positions of the model. The last column gives the
 bit at which that first locked beat is presented. It follows the lock by
-the sample-to-bit latency, so a run that STATUS shows locked at the bound
-can present its first locked beat after bit 8,000 (seed 1600 at -4% in
-``lock_lost_sync``, bit 8,057). At 1.55 Gbit/s the +4% runs start the NCO
-4% slow on a nominal channel.
+the sample-to-bit latency. At 1.55 Gbit/s the +4% runs start the NCO 4%
+slow on a nominal channel.
 
 .. list-table::
    :header-rows: 1
@@ -1502,130 +1507,136 @@ can present its first locked beat after bit 8,000 (seed 1600 at -4% in
      - 40
      - 40
      - 0
-     - 6,976
+     - 7,924
    * - ``test-lock_1200``
      - S
      - 1.2
      - 40
      - 39
      - 0
-     - 8,938
+     - 9,854
    * - ``test-lock_800``
      - S
      - 0.8
      - 40
      - 40
      - 0
-     - 7,315
+     - 7,923
    * - ``test-lock_lost_sync``
      - S
      - 1.6
      - 20
-     - 20
+     - 15
      - 0
-     - 8,057
+     - 9,913
    * - ``test-lock_random_start``
      - S
      - 1.2
      - 20
-     - 20
+     - 19
      - 0
-     - 7,938
+     - 9,274
    * - ``test-lock_random_start_1600``
      - S
      - 1.6
      - 20
      - 20
      - 0
-     - 6,815
+     - 7,731
    * - ``test-lock_asym``
      - S
      - 1.2, 0.8
      - 8
      - 8
      - 0
-     - 5,678
+     - 5,993
    * - ``test-lock_after_blank``
      - S
      - 1.6
      - 8
      - 8
      - 0
-     - 9,755
+     - 9,855
    * - ``test-lock_cross_window``
      - S
      - 1.6
      - 1
      - 1
      - 0
-     - 5,006
+     - 6,506
    * - ``test-va_lock_800``
      - A
      - 0.8
      - 20
      - 20
      - 0
-     - 6,579
+     - 7,914
    * - ``test-va_lock_1200``
      - A
      - 1.2
      - 20
      - 20
      - 0
-     - 6,425
+     - 7,925
    * - ``test-va_lock_1550``
      - A
      - 1.55
      - 20
      - 20
      - 0
-     - 6,820
+     - 7,947
    * - ``test-va_lock_lost_sync``
      - A
      - 1.2
      - 20
-     - 20
+     - 16
      - 0
-     - 7,410
+     - 8,913
    * - ``test-va_lock_random_start``
      - A
      - 1.2
      - 20
-     - 20
+     - 19
      - 0
-     - 7,054
+     - 8,177
    * - ``test-va_lock_random_start_1550``
      - A
      - 1.55
      - 20
      - 20
      - 0
-     - 6,215
+     - 7,339
    * - ``test-va_lock_asym``
      - A
      - 1.55, 1.2, 0.8
      - 12
      - 12
      - 0
-     - 5,192
+     - 6,010
    * - ``test-va_lock_after_blank``
      - A
      - 1.2
      - 8
      - 8
      - 0
-     - 7,319
+     - 7,931
 
-Seed 409 at +4% of ``lock_1200`` is not locked at the bound, and its slip
-watch covers only 1,288 bits after its first locked beat. The run of seed
-1903 at +4% in ``lock_after_blank`` presents its first locked beat at bit
-9,755, ahead of its blank at bit 12,000, and the test bounds only the
-relock after the blank.
+Phase lock is reported from the first sync that holds the reference, two
+frames after the sync that becomes the first reference. The channels of
+the first three targets start with a sync at channel edge 0, so a run that
+loses no frame presents its first locked beat near bit 5,990, and one that
+loses a frame near bit 7,920. From a random start point a run that loses
+no frame locks by about bit 6,100, one lost frame adds 1,932 bits, and two
+lost frames make it late. The run of seed 1903 at +4% in
+``lock_after_blank`` presents its first locked beat at bit 9,855, ahead of
+its blank at bit 12,000, and the test bounds only the relock after the
+blank.
 
-The true-bit tests start the channel at a random point of the frame and
-compare the beats with the channel bits at D = 3. They require both flags
-to be set for good by bit 8,000, and they count a slip at any sampling
-instant taken while PHASE_LOCK is set.
+The true-bit tests start the channel at a random point of the frame, or at
+a planned point and enable edge in ``lock_guard`` and ``va_lock_guard``,
+and compare the beats with the channel bits at D = 3. They require both
+flags to be set for good by bit 8,000, and they count a slip at any
+sampling instant taken while PHASE_LOCK is set.
 
 .. list-table::
    :header-rows: 1
@@ -1643,40 +1654,55 @@ instant taken while PHASE_LOCK is set.
      - 8
      - 8
      - 0
-     - 6,355
+     - 7,847
    * - ``test-lock_slip_random``
      - S
      - 0.8, 1.6
      - 8
      - 7
-     - 11, in one run
-     - 10,843
+     - 0
+     - 12,291
+   * - ``test-lock_guard``
+     - S
+     - 0.8, 1.2, 1.6
+     - 8
+     - 4
+     - 0
+     - 12,227
    * - ``test-va_lock_d3``
      - A
      - 1.55
      - 8
      - 8
      - 0
-     - 5,545
+     - 6,336
    * - ``test-va_lock_slip_wiped``
      - A
      - 0.8, 1.55
      - 6
-     - 5
+     - 4
      - 0
-     - 8,999
+     - 10,021
+   * - ``test-va_lock_guard``
+     - A
+     - 1.2, 1.55
+     - 5
+     - 2
+     - 0
+     - 10,471
 
-The testbench misses are seed 409 in ``lock_1200``, seed 12704 at 1.6
-Gbit/s +4% in ``lock_slip_random`` and seed 9002 at 0.8 Gbit/s -4% in
-``va_lock_slip_wiped``. In the model, ``make test-model-targets`` runs 458
-cases on the present rules, and 7 of them fail a check. The causes of
-these misses follow.
+The planned runs of ``lock_guard`` and ``va_lock_guard`` slipped under set
+flags when phase lock rose on the score alone: 156 bits (seed 127013), 3
+(seed 516) and 11 (seed 12704) in variant S, 6 (seed 111070) and 46 (seed
+37116) in variant A. None slips now, and 6 of the 13 runs lock late.
+``make test-model-targets`` runs 460 cases on the present rules, and 11 of
+them fail a check (README, Known issues).
 
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 We traced the runs below in the bit-exact model at the enable edge of
-their tests, on the present rules except in the row of seed 42000.
+their tests.
 
 .. list-table::
    :header-rows: 1
@@ -1684,234 +1710,148 @@ their tests, on the present rules except in the row of seed 42000.
    * - Run
      - Cause
      - Result
+   * - Every run
+     - Phase lock is reported from the first sync in phase lock that holds
+       the reference, a frame after the fine event. A run that loses no
+       frame locks by about bit 6,100, and each lost sync or rejected
+       window costs a frame, so two such losses, or one in a run whose
+       first sync comes late in the frame, make it late.
+     - The late runs of the tables above
    * - ``lock_1200``, seed 409, +4%, enable at edge 38
      - The first tracking window is won by the pair of the second 9T run
        of the sync and the 8T run after it (74 + 65 eighths against the
        62 + 74 of the sync). Both pass ``dev``, and the rank does not
        separate them (design review R44). The first fine event measures
        -528 eighths where the channel gives -595, and two more events
-       follow. The loop corrects exactly the error it is given.
-     - First locked beat at bit 8,938 in the testbench and lock at bit
-       8,894.5 in the model, without a slip
-   * - ``lock_after_blank``, seed 1903, +4%, enable at edge 52
-     - The first search window stores the 8T-9T pair one run before the
-       sync, whose second run reads over the run limit. The mark keeps it
-       out of the cross-window rule, so the clear sync of the second window
-       becomes the reference (design review R45). The first tracking
-       window fails ``dev`` by one eighth (147 eighths at a span of -590),
-       so the fine event comes from the two-frame window.
-     - Lock at bit 9,712 in the model and first locked beat at bit 9,755
-       in the testbench, without a slip
-   * - Model, 0.8 Gbit/s -4%, seeds 516 and 539, enable at edges 29 and 42
-     - A score block of 128 words passes on its early words (50 and 33
-       against SCORE_MIN), while in its last 20 to 40 words the phase walks
-       from the bit centre to a bit edge at the acquisition gains, with
-       the integrator still 4 to 6 codes above its settled value. The
-       phase detector has almost no gain at the edge, and the clip of
-       design review R53 starts only at phase lock. Seed 516 goes from
-       -0.07 to -0.40 bit over words 1,230 to 1,252 while its last 32
-       words still score +5, and slips 3 bits at words 1,278 to 1,284.
-       Seed 539 reaches the edge at word 1,214, slips once inside the
-       block and again at words 1,239 and 1,241, after phase lock rose at
-       word 1,239.
-     - 3 and 2 slips from the first lock at bits 4,953 and 4,954 to bit
-       10,000
-   * - Model, 0.8 Gbit/s +4%, channel seed 8095, start at bit 1,468,
-       enable at edge 47
-     - The first tracking window accepts the 8T-9T pair one run before
-       the sync, which outranks the sync by three sixteenths (267 against
-       264), so the first fine event reads -661 eighths where the sync
-       gives -592. It leaves the integrator 61 codes (0.5%) high, which
-       slips one bit every 50 words or so. One score block passes on that
-       loop (33 against SCORE_MIN), and phase lock stays set over 256
-       words and 5 slips until two blocks below zero clear it. The next
-       sync gives a fine event of +80 eighths, which takes the integrator
-       to code 2,999, and the run relocks at bit 6,897.
-     - 18 slips from the first phase lock at bit 3,651 to the end of the
-       run
-   * - ``lock_slip_random``, seed 12704, +4%, DCO_INIT 15000, enable at
-       edge 38
+       follow.
+     - First locked beat at bit 9,854, without a slip
+   * - ``lock_random_start`` seed 1709 and ``va_lock_random_start`` seed
+       5604, +4%
+     - The sync of the first tracking window leads its runner-up by less
+       than SYNC_MARGIN (design review R36), so the fine event comes from
+       the two-frame window a frame later.
+     - First locked beats at bits 9,274 and 8,177, without a slip
+   * - ``lock_lost_sync`` and ``va_lock_lost_sync``
+     - The second sync of the run is wiped out, so the fine event comes
+       from the two-frame window and the reported lock from the sync after
+       it.
+     - Five and four of 20 runs late, the latest at bits 9,913 and 8,913
+   * - ``lock_slip_random`` and ``lock_guard``, seed 12704, 1.6 Gbit/s
+       +4%, enable at edge 38
      - The first tracking window accepts the 8T-9T pair one run before
        the sync, which outranks the sync by three sixteenths and passes
-       ``dev``, so the first fine event is 68 eighths too large. The next
-       sync corrects it by the misplaced reference and leaves the loop
-       0.45% off, and one score block of 40 on the slipping loop sets
-       phase lock.
-     - 11 slips under PHASE_LOCK from bit 7,856, 3.79% of the bits of
-       beats without NOLOCK wrong, both flags set for good from bit
-       10,843. The model gives the same 11 slips.
-   * - ``va_lock_slip_wiped``, seed 9002, 0.8 Gbit/s -4%, NCO_INIT
-       0x8000, enable at edge 30
-     - The first sync after the enable is wiped out, which costs at least
-       a frame (wiped sets of the next section). The run is not traced
-       further.
-     - Both flags set for good from bit 8,999, without a slip
-   * - Model, ``wiped_800-seed30110-minus4``, start at bit 283, enable at
-       edge 31
-     - The first sync after the enable is wiped out. The cross-window rule
-       confirms a sync 13,169 eighths back with a fine event of 644
-       eighths, and the next tracking window only places the reference
-       (design review R55). We have not traced which step takes the lock
-       past 8,000 bits.
-     - Lock at bit 10,566.5, without a slip
-   * - Model, ``wiped_800-seed33040-minus4-dropout``
-     - The first sync after the enable is wiped out, and 900 bits at 25%
-       amplitude follow from bit 14,000. The cross-window rule confirms
-       candidates that are not both syncs, with a fine event of -377
-       eighths where the channel needs about +644. Phase lock stands over
-       67 slips until three missed syncs clear frequency lock.
-     - 162 slips from the first lock at bit 6,891 to the end of the run
-   * - Model, ``wiped_1550-seed37116-minus4``
-     - The first sync after the enable is wiped out. A data pair is taken
-       as the reference, and it fits the span of the next sync to 7.7
-       eighths, within TOTAL_TOL, so the reference check passes it. 47
-       bits slip under the flags before the strike rule clears phase lock.
-     - 48 slips from the first lock at bit 5,965 to the end of the run
-   * - Model, variant S, 1.2 Gbit/s -4%, channel seed 42000, first sync
-       wiped out
-     - A data pair is taken as the reference and fits the reference check.
-       This run was traced with R55 and R56, without the clip of R53.
-     - 395 bits slip under the flags, with and without R56
-
-Seeds 33040, 37116 and 42000 show that a data pair can pass both the
-``dev`` test and the reference check by chance.
+       ``dev``, so the first fine event is 68 eighths too large. The sync
+       after it shows the growth, and phase lock is reported only once the
+       loop has corrected it.
+     - Both flags set for good from bit 12,291, without a slip
+   * - The first sync after the enable wiped out (``lock_guard``,
+       ``va_lock_guard``, ``va_lock_slip_wiped`` and the wiped model
+       cases)
+     - The lost sync costs a frame. Where the first search window then
+       accepts a data pair as the reference, the first tracking window,
+       the two-frame window and a new search window pass before the fine
+       event. Where a later sync passes ``dev`` against that data pair, a
+       false fine event moves the loop by 1% to 5% and the run relocks
+       only after the syncs show the error.
+     - Locks between bits 8,035 and 12,227 in the testbench, none slipping
+   * - ``make lock-sweep``, variant S, seed 111189, 0.8 Gbit/s +4%, start
+       bit 1,574, enable at edge 44
+     - The first close after the fine event has a span of 23 eighths,
+       inside the dead zone of 4*FINE_DEAD, so no second event follows.
+       The sync that holds the reference has a span of 22, and the loop
+       is left drifting about 0.14%.
+     - 5 bits slip under the reported lock (design review R60)
+   * - Model, variant S, seed 8359, 1.6 Gbit/s +4%, start bit 685,
+       enable at edge 36
+     - The reference is held at a span of -6 with the phase near a bit
+       edge under the clip of the word error.
+     - One bit slips under the reported lock half a frame after it rises
+       (design review R60)
 
 Sweep outside the test lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These sweeps run the bit-exact model outside CI. A run is late when both
-flags settle more than 8,000 bits after channel edge 0.
-
-The variant A runs start at random points of the frame (``start_fs``
-uniform over one frame), with CTRL.ENABLE at a random edge from 25 to 50,
-NCO_INIT at the nominal step of the rate and 16,000 bits per run. In the
-wiped sets the first sync after the enable is wiped out (30 bits at zero
-amplitude over the sync). In the dropout set 900 bits at 25% amplitude
-follow from bit 14,000 as well, and the runs last 20,000 bits. A slip
-counts from the first word with phase lock set. The runs use the present
-rules of variant A.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set
-     - Runs
-     - Late
-     - Slipping
-   * - Wiped, 0.8 Gbit/s -4%
-     - 120
-     - 18
-     - 0
-   * - Wiped, 1.2 Gbit/s ±4%
-     - 60
-     - 11
-     - 0
-   * - Wiped, 1.55 Gbit/s -4%
-     - 60
-     - 15
-     - 0
-   * - Wiped with the dropout, 0.8 Gbit/s -4%
-     - 30
-     - 6
-     - 0
-   * - Not wiped, ±4%, at each of 0.8, 1.2 and 1.55 Gbit/s
-     - 60 each
-     - 0
-     - 0
-   * - Extreme asymmetry, 1.2 Gbit/s ±4%
-     - 60
-     - 0
-     - 0
-
-One of the late runs at 1.2 Gbit/s is not locked at 16,000 bits. The
-wiped runs are late because the lost sync costs at least a frame, and a
-first search window that takes a data pair in its place costs one or two
-more. In wiped and dropout sets three times as large (810 runs), 8 runs
-slip under set flags without the reference check, each after a data pair
-was taken for a sync. With the check, 2 of those 8 slip (seeds 33040
-and 37116 above), and the check makes none of a random sample of 150 runs
-from all the sets late.
-
-In variant S we swept the model on the present rules. A slip counts
-from the first word with phase lock set. The sets are:
-
-- 0.8, 1.2 and 1.6 Gbit/s, ±4%, channel seeds 500 to 539, CTRL.ENABLE at
-  edges 27, 36 and 45, 16,000 bits per run (720 runs),
-- the random-start cases of ``test_target_random_start_slips_s`` and 140
-  more from the same draw at 0.8 and 1.6 Gbit/s, 16,000 bits per run (480
-  runs),
-- 1.2 Gbit/s ±4%, channel seeds 42000 to 42039, random start points and
-  enable edges from 25 to 50, the first sync after the enable wiped out
-  (40 runs).
+``make lock-sweep`` runs the bit-exact model outside CI from random start
+points of the frame, with CTRL.ENABLE at a random edge from 25 to 50,
+DCO_INIT or NCO_INIT at the nominal rate and 16,000 bits per run. The
+rates cycle through 0.8, 1.2 and 1.6 Gbit/s (S) or 1.55 Gbit/s (A), at -4%
+and +4% in turn. In the wiped sets the first sync after the enable is
+wiped out (30 bits at zero amplitude from 6 bits ahead of it), and the
+asymmetry sets use the extreme asymmetry of the channel notes. A run is
+late when both flags settle after bit 8,000, and it slips when a channel
+bit is skipped or repeated at a sampling instant while the reported phase
+lock is set. The last two columns give the same sets with phase lock
+taken from the score block alone, as before the reported lock waited for
+the held sync.
 
 .. list-table::
    :header-rows: 1
 
    * - Set
      - Runs
-     - Late
-     - Never locked
+     - Late (not locked at 16,000 bits)
      - Slipping
-   * - Enable edges 27, 36 and 45
-     - 720
+     - Late, score alone
+     - Slipping, score alone
+   * - S, random start
+     - 300
+     - 12 (0)
+     - 1
+     - 5 (0)
+     - 1
+   * - S, first sync wiped
+     - 150
+     - 75 (6)
+     - 0
+     - 46 (5)
      - 3
+   * - S, extreme asymmetry
+     - 90
+     - 1 (0)
      - 0
+     - 1 (0)
      - 0
-   * - Random start
-     - 480
-     - 3
+   * - A, random start
+     - 150
+     - 6 (0)
      - 0
-     - 1
-   * - Wiped, 1.2 Gbit/s
-     - 40
-     - 6
-     - 1
-     - 1
+     - 2 (0)
+     - 0
+   * - A, first sync wiped
+     - 150
+     - 45 (2)
+     - 0
+     - 21 (0)
+     - 0
+   * - A, extreme asymmetry
+     - 90
+     - 1 (0)
+     - 0
+     - 0 (0)
+     - 0
 
-The late runs of the first set are channel seed 526 at -4% at all three
-rates (bits 8,821, 8,307 and 8,307). Noise reads its first two syncs 160
-and 162 eighths long, where the -4% sync averages 150.8. At 0.8 Gbit/s
-the first tracking window then fails ``dev`` (12), and in the two-frame
-window the reference check (design review R56) rejects the first sync
-(``ref_dev`` 10 against TOTAL_TOL), so the correct third sync only
-replaces the reference and the fine event waits for the fourth. Each step
-costs a frame. At 1.6 Gbit/s the second window has no winner instead, and
-the rest is the same. No window takes a wrong pair in these runs. The late
-runs from random starts are channel seeds 8077, 8212 and 8515, and the
-slip is seed 8095 (previous section). In the wiped set seed 42000 at -4%
-slips 393 bits under the flags and never holds both flags, and seeds
-42002, 42007, 42011, 42024, 42027 and 42029 are late.
+The slipping run of variant S is seed 111189 in both columns (section
+"Causes of the late runs"). Of the wiped runs that slipped with the score
+alone, seed 127030 at 0.8 Gbit/s -4% slipped 618 bits after a false fine
+event. It is not locked at 16,000 bits now, and no bit slips under the
+reported lock.
 
-Four rules were measured in the model and are not used:
+Three rules were measured on these sets and are not used:
 
-- A clip of the word error from frequency lock (±4 or ±5 before phase
-  lock) ends the slips of seeds 516, 539 and 8095. It moves the lock bit by
-  more than 100 bits in 72 of the 960 sweep runs and makes channel seed
-  405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits under set
-  flags, so the clip starts at phase lock.
-- A score block that must also sum to a threshold over its last 32 words
-  ends the slips of seed 539 alone at a threshold of 1 or 5. At 8 it ends
-  the slips of seeds 516 and 539, but it moves the lock bit of 139 of the
-  1,440 runs above by more than 100 bits, makes channel seed 8551 at 1.6
-  Gbit/s +4% late (8,404 bits against 7,892) and leaves seed 8095
-  slipping.
-- In the near-tie rule a neighbour directly after ``best`` whose rank is
-  below it by at most four sixteenths takes its place with ``btie = 0``.
-  It removes the slips of seeds 8095 and 12704. It also takes the 9T-8T
-  pair after the sync when the 8T run reads long. In the model target
-  cases seed 408 at 1.2 Gbit/s +4% (enable at edge 36) then slips 19 bits
-  under set flags from bit 7,665, seed 409 at 1.2 Gbit/s +4% locks at bit
-  8,896 against 5,124, and variant A seed 7207 at 1.55 Gbit/s +4% at bit
-  8,290 against 6,152.
-- A passing score block that sets phase lock only when the next 32 words
-  also score at least zero, with the clip of design review R53 starting at
-  that block, ends the slips of seeds 516 and 539 and changes no outcome
-  of the 720 runs of the first set above. It delays every lock of variant
-  S by 128 bits, and in 480 random-start runs of 10,256 bits it makes
-  channel seed 8197 at 0.8 Gbit/s +4% late (8,024 bits against 7,896).
-  The random-start run of seed 1709 in ``test-lock_random_start`` locks 62
-  bits inside the bound, so the delay alone would take it past the bound,
-  and the rule is not used.
+- A FINE_DEAD of 3 (12 eighths) ends the slip of seed 111189, but it makes
+  17 of the 150 random-start runs of variant A late against 6 and 7 of
+  its 90 asymmetry runs against 1, where the overshoot of ``adj`` then
+  brings a second fine event and a new score block.
+- Without SYNC_MARGIN in the tracking windows before frequency lock,
+  ``va_lock_random_start`` seed 5604 locks in time, but seed 7108 of
+  ``lock_random_start_1600`` (1.6 Gbit/s +4%) locks late, because a pair
+  one run off the sync then wins its one-frame window. The late counts of
+  the sweep did not change.
+- A search that runs on beside the tracking windows until frequency lock,
+  with the cross-window rule at each of its closes, cut the late runs of
+  variant S from 8 to 4 of 300 and of the wiped set from 57 to 47 of 150
+  on another draw of start points, and did not help variant A. It needs a
+  second window maximum and was not taken.
 
 Timing error
 ~~~~~~~~~~~~
