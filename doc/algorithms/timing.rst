@@ -1695,7 +1695,7 @@ The planned runs of ``lock_guard`` and ``va_lock_guard`` slipped under set
 flags when phase lock rose on the score alone: 156 bits (seed 127013), 3
 (seed 516) and 11 (seed 12704) in variant S, 6 (seed 111070) and 46 (seed
 37116) in variant A. None slips now, and 6 of the 13 runs lock late.
-``make test-model-targets`` runs 460 cases on the present rules, and 11 of
+``make test-model-targets`` runs 462 cases on the present rules, and 11 of
 them fail a check (README, Known issues).
 
 Causes of the late runs
