@@ -105,52 +105,52 @@ in the unit.
    * - ``ag_regs``
      - 13,606
      - 2,340
-     - 882.8
+     - 905.6
    * - ``ag_cond``
      - 4,176
      - 329
      - 1,208.1
    * - ``ag_tr``
-     - 20,773
-     - 882
-     - 648.1
+     - 22,282
+     - 918
+     - 705.9
    * - ``ag_eq``
      - 66,092
      - 4,331
-     - 840.4
+     - 862.0
    * - ``ag_lvl``
-     - 14,334
+     - 13,737
      - 830
-     - 628.5
+     - 595.4
    * - ``ag_vit``
-     - 22,444
+     - 24,544
      - 1,243
-     - 1,099.5
+     - 1,142.1
    * - ``ag_out``
      - 152
      - 27
-     - 1,674.1
+     - 1,674.2
    * - top level
      - 10
      - 4
-     - 1,594.1
+     - 1,597.3
    * - Total
-     - 141,906
+     - 144,918
      -
-     - 628.5
+     - 595.4
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,111.3 ps of slack. The worst path of the design runs in ``ag_lvl``, from
-the registered gain of stage 3 into a level accumulator, with 628.5 ps.
-The worst path of ``ag_tr`` runs from a registered pair distance of the run
-tracker into the registered growth of the sync detector (648.1 ps). The
+1,142.8 ps of slack. The worst path of the design runs in ``ag_lvl``, from
+the registered gain of stage 3 into a level accumulator, with 595.4 ps.
+The worst path of ``ag_tr`` runs from the reference time of the sync
+timing into a registered span of the cross-window rule (705.9 ps). The
 coefficient accumulators of ``ag_eq`` subtract both scaled updates before
 the marker of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
-(840.4 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
-has 882.8 ps.
+(862.0 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
+has 905.6 ps.
 
 The requirements set no cell budget, so the counts are reported only.
 ``ag_eq`` holds 27,153 cells of FIR and 66,092 in all with the LMS.
@@ -261,31 +261,31 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - ``ag_regs``
      - 13,549
      - 2,340
-     - 856.8
+     - 844.8
    * - ``ag_interp``
-     - 9,959
+     - 10,479
      - 421
-     - 704.0
+     - 792.8
    * - ``ag_cond``
      - 4,176
      - 329
      - 1,208.1
    * - ``ag_tr``
-     - 20,958
-     - 904
-     - 767.2
+     - 21,300
+     - 940
+     - 822.2
    * - ``ag_eq``
      - 66,092
      - 4,331
-     - 815.1
+     - 802.7
    * - ``ag_lvl``
-     - 14,334
+     - 14,778
      - 830
-     - 639.0
+     - 634.7
    * - ``ag_vit``
-     - 24,642
+     - 26,922
      - 1,243
-     - 1,095.0
+     - 1,103.9
    * - ``ag_out``
      - 555
      - 98
@@ -293,17 +293,17 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,567.1
+     - 1,557.2
    * - Total
-     - 154,608
+     - 158,194
      -
-     - 639.0
+     - 634.7
 
-The worst path runs in ``ag_lvl``, as in variant S (639.0 ps of slack).
-In ``ag_tr`` it runs from the reference time into the registered span of
-the sync detector (767.2 ps). The worst path into ``ag_interp`` starts at
+The worst path runs in ``ag_lvl``, as in variant S (634.7 ps of slack).
+In ``ag_tr`` it runs from the reference time into the registered growth of
+the sync detector (822.2 ps). The worst path into ``ag_interp`` starts at
 the NCO step register of ``ag_tr`` and ends at the NCO phase register, with
-704.0 ps. The ACS loop has 1,104.0 ps of slack. ``ag_out``
+792.8 ps. The ACS loop has 1,103.9 ps of slack. ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.
