@@ -576,17 +576,17 @@ asynchronous clear, so it has no recovery or removal check.
      - 0
      - pass
    * - ``ag_tr``
-     - 21,867
-     - 2,546.3
-     - 362.5
-     - 47.1
-     - 1,445.3
-     - 60.9
-     - 1,444.0
-     - 36.6
-     - 1,666.3
-     - 72.1
-     - 21,974
+     - 21,819
+     - 2,525.7
+     - 406.3
+     - 56.5
+     - 1,493.8
+     - 56.5
+     - 1,433.4
+     - 34.1
+     - 1,702.6
+     - 69.8
+     - 21,926
      - 0
      - pass
    * - ``ag_tr_a``
