@@ -590,17 +590,17 @@ asynchronous clear, so it has no recovery or removal check.
      - 0
      - pass
    * - ``ag_tr_a``
-     - 20,836
-     - 2,449.4
-     - 416.7
-     - 44.7
-     - 1,441.3
-     - 44.7
-     - 1,452.9
-     - 34.4
-     - 1,672.3
-     - 68.1
-     - 20,932
+     - 21,106
+     - 2,457.8
+     - 376.4
+     - 42.3
+     - 1,459.5
+     - 42.3
+     - 1,435.3
+     - 36.3
+     - 1,688.1
+     - 66.3
+     - 21,200
      - 0
      - pass
    * - ``ag_vit``
