@@ -119,9 +119,9 @@ no wire load. The layout figures are per unit, from `make pnr`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.094e-2 against 1.088e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
+| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.104e-2 against 1.088e-2 (1.02x) over 1,004,640 bits, no slip in either | `make ber` |
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.193e-2 against 1.175e-2 (1.02x), no slip in either | `make ber-fixed` |
-| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.96e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
+| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.89e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
 | The same at 1.2 Gbit/s | within 1.5x of the twin | 3.78e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
 | The same at 0.8 Gbit/s | within 1.5x of the twin | 9.75e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S, with phase lock reported from the first sync that holds the reference | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 9,854) and 40 of 40 at 0.8 Gbit/s, latest first locked beat of the runs in time at bit 7,924. No run slips a bit after its first locked beat | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
@@ -143,7 +143,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Cells | none set | 144,918 in variant S (`ag_eq` 66,092, `ag_vit` 24,544, `ag_tr` 22,282, `ag_lvl` 13,737, `ag_regs` 13,606, `ag_cond` 4,176) and 158,194 in variant A (`ag_vit` 26,922, `ag_tr` 21,300, `ag_interp` 10,479). Only the RTL of `ag_tr` changed since the synthesis that gave 141,906 and 154,608 cells. We did not trace why the counts of `ag_vit`, `ag_lvl` and `ag_interp` moved | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 21,819 cells, setup +406 and +1,433 ps, hold +57 and +34 ps, recovery +1,494 and +1,703 ps, removal +57 and +70 ps; `ag_tr_a` 21,106 cells, setup +376 and +1,435 ps, hold +42 and +36 ps, recovery +1,460 and +1,688 ps, removal +42 and +66 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. `ag_eq_fir` 27,795 cells, setup +843 and +1,418 ps, hold +64 and +55 ps, no flop with an asynchronous clear. Every net routed and no DRC violation in these 15 runs | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the netlists of `make synth` and `make synth-a` of the present RTL: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model, and `va_e2e_800` (A) passes, 3,653 beats and 9,652 output FIFO edges compared; every listed control output is known for 512 cycles after a reset from X in both variants | `make gate` |
-| Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.5% of lines, 98.7% of branches over the passing runs, every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
+| Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.1% of lines, 98.6% of branches over the passing runs (the waived lock tests add no data), every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
 | Interpolator unit test | every cycle against the model | 7 of 7 cases | `make test-interp` |
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
