@@ -341,7 +341,8 @@ class ag_test_adapt_restart extends ag_test_adapt;
     cfg.nbits = 60000;
     env.start_run(cfg, 15000);
     runs = 1;
-    env.wait_edges(1200);
+    // past the reported lock near bit 6,000, so that the set adapts
+    env.wait_edges(2000);
 
     // IMMEDIATE RESTART, the adapted set must not survive
     env.enable(1'b0);
@@ -379,7 +380,7 @@ class ag_test_adapt_restart extends ag_test_adapt;
     commit_checked(4'b1010, "levels and ADAPT while disabled");
     env.enable(1'b1);
     runs++;
-    env.wait_edges(700);
+    env.wait_edges(2200);
 
     // CORE RESET IN THE RUN, the next run starts from the reset values
     env.core_reset(20_000_000);
