@@ -150,8 +150,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
 | Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 survived `adapt_restart` in a `.ci/run` on this change, because the runs of that test ended before the reported phase lock and nothing adapted. The test now runs past it and kills M33 (`mutants.py run M21 M26 M27 M31 M33`, 5 of 5 rows, three of them renumbered to their moved lines in `ag_tr_sync`) | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 795 s on 8 cores from a clean clone with an empty HOME, with `make synth-a` and two layouts of units below 20,000 cells beside it | `.ci/run` |
-| Wall time of the whole CI run | about 30 minutes | 1,700 s in the same run, with `make mutants` failing on M31 under its earlier test (every other step passing, the four listed tests failing as known issues) | `.ci/run` |
+| Wall time of `make lint test elab` | about 10 minutes | 307 s on 8 cores from a clean clone with an empty HOME, nothing else running | `.ci/run` |
+| Wall time of the whole CI run | about 30 minutes | 1,003 s in the same run, every step passing, the ten listed tests failing only on their waived checks, 42 of 42 mutant rows passing | `.ci/run` |
 
 ## Known issues
 
