@@ -21,6 +21,7 @@ SETTLE_DIST = FRAME // 2  # a cross-window candidate further back settles the ne
 RATE_SCALE = 611  # 2^16 * 144 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
+SETTLE_ERR = 48  # largest |block sum of E| of a block that sets phase lock, fixed
 SCORE_LOG2_MIN = 7
 SCORE_LOG2_MAX = 8
 NCO_ONE = 1 << 14  # 1.0 ADC sample, lower clamp of the NCO step
@@ -281,6 +282,7 @@ class TimingLoop:
         # Phase score
         self.block_word = 0
         self.block_sum = 0
+        self.block_error = 0
         self.block_defect = 0
         self.passes = 0
         self.fails = 0
@@ -449,6 +451,10 @@ class TimingLoop:
             self.frames = min(self.frames + 1, FRAMES_MAX)
             if plock_now and self.held:
                 self._frame_in_lock()
+        elif not self.second and unchecked and not window.wide:
+            # Without a wide pair a frame after it, an unchecked reference
+            # was most likely a data pair, and a new search is quicker.
+            self.refok = 0
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1
@@ -634,16 +640,21 @@ class TimingLoop:
         moves the gear on, because the gains follow frames in phase lock."""
         self.good = min(self.good + 1, 15)
 
-    def _phase_score(self, score, defect, flock_before):
-        """Score block of the word, before the sync timing."""
+    def _phase_score(self, score, phase_error, defect, flock_before):
+        """Score block of the word, before the sync timing. A block passes
+        on its score, on a small sum of word errors, which shows that the
+        integrator has taken up the frequency, and with the last sync
+        confirmed."""
         f = self.fields
         self.block_sum += score
+        self.block_error += phase_error
         self.block_defect |= defect
         if self.block_word < (1 << f["score_log2"]) - 1:
             self.block_word += 1
             return
         if not self.block_defect:
-            if self.block_sum >= f["score_min"]:
+            settled = abs(self.block_error) <= SETTLE_ERR and self.miss == 0
+            if self.block_sum >= f["score_min"] and settled:
                 self.passes = min(self.passes + 1, 15)
             else:
                 self.passes = 0
@@ -660,6 +671,7 @@ class TimingLoop:
     def _restart_block(self):
         self.block_word = 0
         self.block_sum = 0
+        self.block_error = 0
         self.block_defect = 0
 
     def _lock_flags(self, plock_block, event):
@@ -712,7 +724,7 @@ class TimingLoop:
         plock_before = self.plock
         good_before = self.good
         pair = self.pairs.step(defect, positions)
-        self._phase_score(score, defect, flock_before)
+        self._phase_score(score, phase_error, defect, flock_before)
         plock_block = self.plock
         event = self._sync_timing(pair, defect, flock_before, plock_block)
         self._lock_flags(plock_block, event)
@@ -734,7 +746,7 @@ class TimingLoop:
         result.update(
             {
                 "freq_lock": self.flock,
-                "phase_lock": int(self.plock and self.held),
+                "phase_lock": self.plock,
                 "phase_error": phase_error,
                 "pair": pair,
                 "sync": self.accepted,
