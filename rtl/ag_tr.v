@@ -201,6 +201,7 @@ module ag_tr (
 
   // PHASE SCORE BLOCKS
   wire tr_score_restart;
+  wire tr_miss_clear;
   wire tr_block_pass;
   wire tr_block_fail;
 
@@ -214,7 +215,9 @@ module ag_tr (
       .tr_cfg_unlock_blocks(tr_lock_time_q[TIME_UNLOCK_BLOCKS+:TOL_W]),
       .tr_valid_s3         (tr_valid_s3),
       .tr_score_s3         (tr_score_s3),
+      .tr_perr_s3          (tr_perr_s3),
       .tr_defect_s3        (tr_defect_s3),
+      .tr_miss_clear       (tr_miss_clear),
       .tr_score_restart    (tr_score_restart),
       .tr_block_pass       (tr_block_pass),
       .tr_block_fail       (tr_block_fail)
@@ -236,6 +239,7 @@ module ag_tr (
   wire        [ DIST_W-1:0] tr_later_dist;
   wire        [TOTAL_W-1:0] tr_later_total;
   wire        [TOTAL_W-1:0] tr_best;
+  wire                      tr_best_wide;
   wire        [ DIST_W-1:0] tr_dist_aged;
   wire        [ DIST_W-1:0] tr_rdist_aged;
   wire        [ DIST_W-1:0] tr_dist_kept;
@@ -278,6 +282,7 @@ module ag_tr (
       .tr_later_dist       (tr_later_dist),
       .tr_later_total      (tr_later_total),
       .tr_best             (tr_best),
+      .tr_best_wide        (tr_best_wide),
       .tr_dist_aged        (tr_dist_aged),
       .tr_rdist_aged       (tr_rdist_aged),
       .tr_dist_kept        (tr_dist_kept),
@@ -319,6 +324,7 @@ module ag_tr (
       .tr_later_dist      (tr_later_dist),
       .tr_later_total     (tr_later_total),
       .tr_best            (tr_best),
+      .tr_best_wide       (tr_best_wide),
       .tr_dist_aged       (tr_dist_aged),
       .tr_rdist_aged      (tr_rdist_aged),
       .tr_dist_kept       (tr_dist_kept),
@@ -334,16 +340,19 @@ module ag_tr (
       .tr_second          (tr_second),
       .tr_track_close     (tr_track_close),
       .tr_score_restart   (tr_score_restart),
+      .tr_miss_clear      (tr_miss_clear),
       .tr_event_s4        (tr_event_s4),
       .tr_event_err_s4    (tr_event_err_s4),
       .tr_freq_lost_s4    (tr_freq_lost_s4),
       .tr_freq_lock       (tr_freq_lock),
       .tr_score_lock      (tr_score_lock),
-      .tr_phase_lock      (tr_phase_lock),
       .tr_phase_acquired  (tr_phase_acquired),
       .tr_phase_settled   (tr_phase_settled),
       .tr_sync_miss       (tr_sync_miss)
   );
+
+  // Reported phase lock
+  assign tr_phase_lock = tr_score_lock;
 
   // LOOP FILTER, DCO WORD OR NCO STEP
   ag_tr_loop #(

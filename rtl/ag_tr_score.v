@@ -9,7 +9,9 @@ module ag_tr_score (
     tr_cfg_unlock_blocks,
     tr_valid_s3,
     tr_score_s3,
+    tr_perr_s3,
     tr_defect_s3,
+    tr_miss_clear,
     tr_score_restart,
     tr_block_pass,
     tr_block_fail
@@ -20,11 +22,14 @@ module ag_tr_score (
   localparam integer MIN_W = 8;
   localparam integer WORD_W = 8;  // words of a block before the current one, 0 to 255
   localparam integer SUM_W = 12;  // block score -1024 to 1024
+  localparam integer PERR_W = 6;  // word phase error -16 to 16
+  localparam integer ERR_W = 13;  // block sum of the word errors
   localparam integer SHORT_BITS = 7;  // 128-word block
   localparam [COUNT_W-1:0] COUNT_MAX = 4'd15;
   localparam [COUNT_W-1:0] COUNT_ONE = 4'd1;
   localparam [COUNT_W-1:0] LONG_LOG2 = 4'd8;
   localparam [MIN_W-1:0] MIN_ONE = 8'd1;
+  localparam signed [ERR_W-1:0] SETTLE_ERR = 13'sd48;  // largest |block error| that passes
 
   input wire clk;
   input wire rst_n;
@@ -35,7 +40,9 @@ module ag_tr_score (
   input wire [COUNT_W-1:0] tr_cfg_unlock_blocks;
   input wire tr_valid_s3;
   input wire [SCORE_W-1:0] tr_score_s3;  // signed
+  input wire [PERR_W-1:0] tr_perr_s3;  // signed
   input wire tr_defect_s3;
+  input wire tr_miss_clear;  // no sync missed since the last confirmed one
   input wire tr_score_restart;
   output wire tr_block_pass;
   output wire tr_block_fail;
@@ -54,6 +61,7 @@ module ag_tr_score (
   // STATE
   reg         [ WORD_W-1:0] tr_bword_q;
   reg signed  [  SUM_W-1:0] tr_bsum_q;
+  reg signed  [  ERR_W-1:0] tr_berr_q;
   reg                       tr_bdef_q;
   reg         [COUNT_W-1:0] tr_passes_q;
   reg         [COUNT_W-1:0] tr_fails_q;
@@ -64,27 +72,37 @@ module ag_tr_score (
   // block state reads as cleared on the next valid word instead.
   wire        [ WORD_W-1:0] tr_bword;
   wire signed [  SUM_W-1:0] tr_bsum;
+  wire signed [  ERR_W-1:0] tr_berr;
   wire                      tr_bdef;
   wire        [COUNT_W-1:0] tr_passes;
   wire        [COUNT_W-1:0] tr_fails;
 
   assign tr_bword  = tr_restart_q ? {WORD_W{1'b0}} : tr_bword_q;
   assign tr_bsum   = tr_restart_q ? {SUM_W{1'b0}} : tr_bsum_q;
+  assign tr_berr   = tr_restart_q ? {ERR_W{1'b0}} : tr_berr_q;
   assign tr_bdef   = !tr_restart_q && tr_bdef_q;
   assign tr_passes = tr_restart_q ? {COUNT_W{1'b0}} : tr_passes_q;
   assign tr_fails  = tr_restart_q ? {COUNT_W{1'b0}} : tr_fails_q;
 
-  // BLOCK SUM
+  // BLOCK SUMS
   wire signed [SUM_W-1:0] tr_bsum_new;
+  wire signed [ERR_W-1:0] tr_berr_new;
   wire                    tr_bdef_new;
   wire                    tr_block_end;
+  wire                    tr_score_pass;
+  wire                    tr_settled;
   wire                    tr_pass;
   wire                    tr_fail;
 
   assign tr_bsum_new = tr_bsum + {{(SUM_W - SCORE_W) {tr_score_s3[SCORE_W-1]}}, tr_score_s3};
+  // Only the last word of a 256-word block can reach +4096. It wraps to
+  // -4096 there, which fails the settle test as it should.
+  assign tr_berr_new = tr_berr + {{(ERR_W - PERR_W) {tr_perr_s3[PERR_W-1]}}, tr_perr_s3};
   assign tr_bdef_new = tr_bdef || tr_defect_s3;
   assign tr_block_end = (&tr_bword[SHORT_BITS-1:0]) && (!tr_long_block || tr_bword[WORD_W-1]);
-  assign tr_pass = tr_bsum_new >= $signed({{(SUM_W - MIN_W) {1'b0}}, tr_score_min});
+  assign tr_score_pass = tr_bsum_new >= $signed({{(SUM_W - MIN_W) {1'b0}}, tr_score_min});
+  assign tr_settled = (tr_berr_new <= SETTLE_ERR) && (tr_berr_new >= -SETTLE_ERR) && tr_miss_clear;
+  assign tr_pass = tr_score_pass && tr_settled;
   assign tr_fail = tr_bsum_new[SUM_W-1];
 
   // BLOCKS IN A ROW
@@ -104,6 +122,7 @@ module ag_tr_score (
     if (!rst_n) begin
       tr_bword_q   <= {WORD_W{1'b0}};
       tr_bsum_q    <= {SUM_W{1'b0}};
+      tr_berr_q    <= {ERR_W{1'b0}};
       tr_bdef_q    <= 1'b0;
       tr_passes_q  <= {COUNT_W{1'b0}};
       tr_fails_q   <= {COUNT_W{1'b0}};
@@ -111,6 +130,7 @@ module ag_tr_score (
     end else if (!regs_enable) begin
       tr_bword_q   <= {WORD_W{1'b0}};
       tr_bsum_q    <= {SUM_W{1'b0}};
+      tr_berr_q    <= {ERR_W{1'b0}};
       tr_bdef_q    <= 1'b0;
       tr_passes_q  <= {COUNT_W{1'b0}};
       tr_fails_q   <= {COUNT_W{1'b0}};
@@ -120,6 +140,7 @@ module ag_tr_score (
       if (tr_block_end) begin
         tr_bword_q <= {WORD_W{1'b0}};
         tr_bsum_q  <= {SUM_W{1'b0}};
+        tr_berr_q  <= {ERR_W{1'b0}};
         tr_bdef_q  <= 1'b0;
         if (!tr_bdef_new) begin
           tr_passes_q <= tr_pass ? tr_passes_inc : {COUNT_W{1'b0}};
@@ -131,6 +152,7 @@ module ag_tr_score (
       end else begin
         tr_bword_q  <= tr_bword + 8'd1;
         tr_bsum_q   <= tr_bsum_new;
+        tr_berr_q   <= tr_berr_new;
         tr_bdef_q   <= tr_bdef_new;
         tr_passes_q <= tr_passes;
         tr_fails_q  <= tr_fails;

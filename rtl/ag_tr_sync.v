@@ -20,6 +20,7 @@ module ag_tr_sync (
     tr_later_dist,
     tr_later_total,
     tr_best,
+    tr_best_wide,
     tr_dist_aged,
     tr_rdist_aged,
     tr_dist_kept,
@@ -35,12 +36,12 @@ module ag_tr_sync (
     tr_second,
     tr_track_close,
     tr_score_restart,
+    tr_miss_clear,
     tr_event_s4,
     tr_event_err_s4,
     tr_freq_lost_s4,
     tr_freq_lock,
     tr_score_lock,
-    tr_phase_lock,
     tr_phase_acquired,
     tr_phase_settled,
     tr_sync_miss
@@ -104,6 +105,7 @@ module ag_tr_sync (
   input wire [DIST_W-1:0] tr_later_dist;
   input wire [TOTAL_W-1:0] tr_later_total;
   input wire [TOTAL_W-1:0] tr_best;
+  input wire tr_best_wide;
   input wire [DIST_W-1:0] tr_dist_aged;
   input wire [DIST_W-1:0] tr_rdist_aged;
   input wire [DIST_W-1:0] tr_dist_kept;
@@ -119,12 +121,12 @@ module ag_tr_sync (
   output wire tr_second;
   output wire tr_track_close;
   output wire tr_score_restart;
+  output wire tr_miss_clear;
   output reg tr_event_s4;
   output reg signed [SPAN_W-1:0] tr_event_err_s4;
   output reg tr_freq_lost_s4;
   output reg tr_freq_lock;
   output reg tr_score_lock;  // plock, from the score block until a slip or a loss
-  output reg tr_phase_lock;  // reported, plock once a sync holds the reference
   output wire tr_phase_acquired;
   output wire tr_phase_settled;
   output reg tr_sync_miss;
@@ -170,6 +172,7 @@ module ag_tr_sync (
   assign tr_refok = tr_refok_q;
   assign tr_time = tr_time_q;
   assign tr_second = tr_second_q;
+  assign tr_miss_clear = tr_miss_q == {COUNT_W{1'b0}};
 
   // Gears from the good syncs before the word, which are zero without phase lock
   assign tr_phase_acquired = tr_good_q >= ACQUIRED_COUNT;
@@ -500,6 +503,10 @@ module ag_tr_sync (
         // A frame without a sync in held phase lock still moves the gear on,
         // since the acquisition gains slip the loop at 0.8 Gbit/s.
         if (tr_plock_block && tr_held_q) tr_good_next = tr_good_inc;
+      end else if (!tr_second_q && tr_unchecked_q && !tr_best_wide) begin
+        // Without a wide pair a frame on, the reference was most likely a
+        // data pair, and a new search window is quicker than the second frame.
+        tr_refok_next = 1'b0;
       end else if (!tr_second_q) begin
         tr_time_next      = tr_time_on;
         tr_second_next    = 1'b1;
@@ -609,7 +616,6 @@ module ag_tr_sync (
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
       tr_score_lock   <= 1'b0;
-      tr_phase_lock   <= 1'b0;
       tr_event_s4     <= 1'b0;
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
@@ -637,7 +643,6 @@ module ag_tr_sync (
       tr_frac_q       <= {FRAC_W{1'b0}};
       tr_freq_lock    <= 1'b0;
       tr_score_lock   <= 1'b0;
-      tr_phase_lock   <= 1'b0;
       tr_event_s4     <= 1'b0;
       tr_event_err_s4 <= {SPAN_W{1'b0}};
       tr_freq_lost_s4 <= 1'b0;
@@ -665,7 +670,6 @@ module ag_tr_sync (
       tr_frac_q       <= tr_frac_next;
       tr_freq_lock    <= tr_flock_next;
       tr_score_lock   <= tr_plock_next;
-      tr_phase_lock   <= tr_plock_next && tr_held_next;
       tr_event_s4     <= tr_event;
       tr_event_err_s4 <= tr_err;
       tr_freq_lost_s4 <= tr_freq_lock && !tr_flock_next;

@@ -36,6 +36,8 @@ module ag_tr_chk #(
     input logic [3:0] tr_score_s3,
     input logic [7:0] tr_block_word,
     input logic signed [11:0] tr_block_sum,
+    input logic signed [12:0] tr_block_error,
+    input logic tr_block_judged,
     input logic [3:0] tr_block_passes,
     input logic [3:0] tr_block_fails,
     input logic tr_block_pass,
@@ -93,6 +95,7 @@ module ag_tr_chk #(
     input logic tr_track_close,
     input logic tr_winner,
     input logic tr_confirm,
+    input logic tr_winner_fits,
     input logic signed [TIME_W-1:0] tr_span_ahead,
     input logic signed [11:0] tr_growth_ahead,
     input logic tr_enter,
@@ -261,20 +264,10 @@ module ag_tr_chk #(
       !tr_clamp_max);
 
   // REPORTED PHASE LOCK
-  // The flag is plock once a sync holds the reference.
-  ap_reported_lock_needs_held_lock :
-  assert property (@(posedge clk) disable iff (!active)
-      tr_phase_lock |-> tr_held && tr_score_lock && tr_freq_lock);
-
-  ap_held_lock_reported :
-  assert property (@(posedge clk) disable iff (!active) tr_held && tr_score_lock |-> tr_phase_lock);
-
-  ap_reported_lock_rises_at_sync :
-  assert property (@(posedge clk) disable iff (!active) $rose(
-      tr_phase_lock
-  ) |-> lock_word_q && $past(
-      tr_track_close && tr_plock_block && !tr_held && (tr_confirm || tr_near_take)
-  ));
+  // The flag is plock itself. The held reference drives only the gears, the
+  // clip and the reference moves.
+  ap_reported_lock_is_score_lock :
+  assert property (@(posedge clk) disable iff (!active) tr_phase_lock == tr_score_lock);
 
   // PHASE SCORE
   // t of the next word: a reference at least 15456 back, less a correction of at most 512
@@ -333,6 +326,63 @@ module ag_tr_chk #(
 
   ap_event_restarts_block :
   assert property (@(posedge clk) disable iff (!active) tr_event_s4 |-> tr_block_word == 0);
+
+  // BLOCK ERROR AND SETTLING
+  // The sum of E over the block is kept here as well, restarted wherever the
+  // block word reads 0.
+  localparam int SettleErr = 48;
+
+  int   block_error_q;
+  int   block_error_before;
+  int   block_error_end;
+  int   score_min;
+  logic block_word;
+  logic block_score_ok;
+  logic block_error_small;
+  logic block_settled;
+
+  assign block_word = regs_enable && tr_valid_s3;
+  assign block_error_before = (tr_block_word == 8'd0) ? 0 : block_error_q;
+  assign block_error_end = block_error_before + int'($signed(tr_perr_s3));
+  assign score_min = (regs_lock_time[23:16] == 8'd0) ? 1 : int'(regs_lock_time[23:16]);
+  assign block_score_ok = int'(tr_block_sum) + int'($signed(tr_score_s3)) >= score_min;
+  assign block_error_small = block_error_end >= -SettleErr && block_error_end <= SettleErr;
+  assign block_settled = block_error_small && tr_miss == 4'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_error_q <= 0;
+    end else if (block_word) begin
+      block_error_q <= block_error_end;
+    end
+  end
+
+  ap_block_error_register :
+  assert property (@(posedge clk) disable iff (!active)
+      block_word |-> int'(tr_block_error) == block_error_before);
+
+  ap_block_pass_settled :
+  assert property (@(posedge clk) disable iff (!active)
+      tr_block_pass |-> block_score_ok && block_settled);
+
+  ap_lock_block_settled :
+  assert property (@(posedge clk) disable iff (!active) $rose(
+      tr_score_lock
+  ) |-> $past(
+      block_settled
+  ));
+
+  ap_refused_block_clears_passes :
+  assert property (@(posedge clk) disable iff (!active)
+      block_word && tr_block_judged && !(block_score_ok && block_settled) |=> tr_block_passes == 0);
+
+  cp_block_refused_by_error :
+  cover property (@(posedge clk) disable iff (!active)
+      block_word && tr_block_judged && block_score_ok && tr_miss == 4'd0 && !block_error_small);
+
+  cp_block_refused_by_miss :
+  cover property (@(posedge clk) disable iff (!active)
+      block_word && tr_block_judged && block_score_ok && block_error_small && tr_miss != 4'd0);
 
   // PHASE LOCK
   ap_phase_lock_rises_on_block :
@@ -588,6 +638,29 @@ module ag_tr_chk #(
       sync_word && tr_track_close && tr_second && !tr_confirm && !tr_wdef && !tr_btie && !tr_bnext &&
       tr_bwide
       |=> tr_refok && !tr_second);
+
+  // A one-frame window before frequency lock without a sync drops an
+  // unchecked reference when its best pair is not wide, and otherwise runs
+  // on to the two-frame window.
+  logic one_frame_miss;
+  logic unchecked_drop;
+
+  assign one_frame_miss = sync_word && tr_track_close && !tr_winner_fits && !tr_freq_lock &&
+      !tr_second;
+  assign unchecked_drop = one_frame_miss && tr_unchecked && !tr_bwide;
+
+  ap_unchecked_reference_dropped :
+  assert property (@(posedge clk) disable iff (!active)
+      unchecked_drop |=> !tr_refok && !tr_second && !tr_unchecked && tr_swords == 0 && tr_best == 0);
+
+  ap_one_frame_miss_runs_on :
+  assert property (@(posedge clk) disable iff (!active)
+      one_frame_miss && !unchecked_drop |=> tr_refok && tr_second && tr_unchecked == $past(
+      tr_unchecked
+  ));
+
+  cp_unchecked_reference_dropped :
+  cover property (@(posedge clk) disable iff (!active) unchecked_drop);
 
   // Only the two-frame window before frequency lock confirms without the margin.
   ap_confirm_needs_winner :
