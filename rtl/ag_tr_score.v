@@ -23,13 +23,13 @@ module ag_tr_score (
   localparam integer WORD_W = 8;  // words of a block before the current one, 0 to 255
   localparam integer SUM_W = 12;  // block score -1024 to 1024
   localparam integer PERR_W = 6;  // word phase error -16 to 16
-  localparam integer ERR_W = 13;  // block sum of the word errors
+  localparam integer ERR_W = 14;  // block sum of the word errors, -4096 to 4096
   localparam integer SHORT_BITS = 7;  // 128-word block
   localparam [COUNT_W-1:0] COUNT_MAX = 4'd15;
   localparam [COUNT_W-1:0] COUNT_ONE = 4'd1;
   localparam [COUNT_W-1:0] LONG_LOG2 = 4'd8;
   localparam [MIN_W-1:0] MIN_ONE = 8'd1;
-  localparam signed [ERR_W-1:0] SETTLE_ERR = 13'sd48;  // largest |block error| that passes
+  localparam signed [ERR_W-1:0] SETTLE_ERR = 14'sd48;  // largest |block error| that passes
 
   input wire clk;
   input wire rst_n;
@@ -95,8 +95,6 @@ module ag_tr_score (
   wire                    tr_fail;
 
   assign tr_bsum_new = tr_bsum + {{(SUM_W - SCORE_W) {tr_score_s3[SCORE_W-1]}}, tr_score_s3};
-  // Only the last word of a 256-word block can reach +4096. It wraps to
-  // -4096 there, which fails the settle test as it should.
   assign tr_berr_new = tr_berr + {{(ERR_W - PERR_W) {tr_perr_s3[PERR_W-1]}}, tr_perr_s3};
   assign tr_bdef_new = tr_bdef || tr_defect_s3;
   assign tr_block_end = (&tr_bword[SHORT_BITS-1:0]) && (!tr_long_block || tr_bword[WORD_W-1]);

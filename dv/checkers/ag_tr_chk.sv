@@ -36,7 +36,7 @@ module ag_tr_chk #(
     input logic [3:0] tr_score_s3,
     input logic [7:0] tr_block_word,
     input logic signed [11:0] tr_block_sum,
-    input logic signed [12:0] tr_block_error,
+    input logic signed [13:0] tr_block_error,
     input logic tr_block_judged,
     input logic [3:0] tr_block_passes,
     input logic [3:0] tr_block_fails,
