@@ -22,6 +22,7 @@ RATE_SCALE = 611  # 2^16 * 144 / 15456, rounded
 ACQUIRED_GOOD = 2  # good syncs that end the acquisition gear, fixed
 SETTLED_GOOD = 6  # good syncs that end the middle gear, fixed
 SETTLE_ERR = 48  # largest |block sum of E| of a block that sets phase lock, fixed
+TAIL_WORDS = 32  # last words of a block whose score must not be negative, fixed
 SCORE_LOG2_MIN = 7
 SCORE_LOG2_MAX = 8
 NCO_ONE = 1 << 14  # 1.0 ADC sample, lower clamp of the NCO step
@@ -283,6 +284,7 @@ class TimingLoop:
         self.block_word = 0
         self.block_sum = 0
         self.block_error = 0
+        self.block_tail = 0
         self.block_defect = 0
         self.passes = 0
         self.fails = 0
@@ -643,17 +645,20 @@ class TimingLoop:
     def _phase_score(self, score, phase_error, defect, flock_before):
         """Score block of the word, before the sync timing. A block passes
         on its score, on a small sum of word errors, which shows that the
-        integrator has taken up the frequency, and with the last sync
-        confirmed."""
+        integrator has taken up the frequency, on a score of its last words
+        that is not negative, and with the last sync confirmed."""
         f = self.fields
         self.block_sum += score
         self.block_error += phase_error
+        if self.block_word >= (1 << f["score_log2"]) - TAIL_WORDS:
+            self.block_tail += score
         self.block_defect |= defect
         if self.block_word < (1 << f["score_log2"]) - 1:
             self.block_word += 1
             return
         if not self.block_defect:
-            settled = abs(self.block_error) <= SETTLE_ERR and self.miss == 0
+            settled = abs(self.block_error) <= SETTLE_ERR and self.block_tail >= 0
+            settled = settled and self.miss == 0
             if self.block_sum >= f["score_min"] and settled:
                 self.passes = min(self.passes + 1, 15)
             else:
@@ -672,6 +677,7 @@ class TimingLoop:
         self.block_word = 0
         self.block_sum = 0
         self.block_error = 0
+        self.block_tail = 0
         self.block_defect = 0
 
     def _lock_flags(self, plock_block, event):
