@@ -37,6 +37,7 @@ bind ag_tr ag_tr_chk #(
     .tr_block_word      (u_score.tr_bword),
     .tr_block_sum       (u_score.tr_bsum),
     .tr_block_error     (u_score.tr_berr),
+    .tr_block_tail      (u_score.tr_btail),
     .tr_block_judged    (u_score.tr_judged),
     .tr_block_passes    (u_score.tr_passes),
     .tr_block_fails     (u_score.tr_fails),

@@ -37,6 +37,7 @@ module ag_tr_chk #(
     input logic [7:0] tr_block_word,
     input logic signed [11:0] tr_block_sum,
     input logic signed [13:0] tr_block_error,
+    input logic signed [8:0] tr_block_tail,
     input logic tr_block_judged,
     input logic [3:0] tr_block_passes,
     input logic [3:0] tr_block_fails,
@@ -327,39 +328,55 @@ module ag_tr_chk #(
   ap_event_restarts_block :
   assert property (@(posedge clk) disable iff (!active) tr_event_s4 |-> tr_block_word == 0);
 
-  // BLOCK ERROR AND SETTLING
-  // The sum of E over the block is kept here as well, restarted wherever the
-  // block word reads 0.
+  // BLOCK ERROR, TAIL SCORE AND SETTLING
+  // The sum of E over the block and the score of its last 32 words are kept
+  // here as well, restarted wherever the block word reads 0.
   localparam int SettleErr = 48;
+  localparam int TailWords = 32;
 
   int   block_error_q;
   int   block_error_before;
   int   block_error_end;
+  int   block_tail_q;
+  int   block_tail_before;
+  int   block_tail_end;
   int   score_min;
   logic block_word;
+  logic block_in_tail;
   logic block_score_ok;
   logic block_error_small;
+  logic block_tail_ok;
   logic block_settled;
 
   assign block_word = regs_enable && tr_valid_s3;
+  assign block_in_tail = {1'b0, tr_block_word} >= block_words - 9'(TailWords);
   assign block_error_before = (tr_block_word == 8'd0) ? 0 : block_error_q;
   assign block_error_end = block_error_before + int'($signed(tr_perr_s3));
+  assign block_tail_before = (tr_block_word == 8'd0) ? 0 : block_tail_q;
+  assign block_tail_end = block_tail_before + (block_in_tail ? int'($signed(tr_score_s3)) : 0);
   assign score_min = (regs_lock_time[23:16] == 8'd0) ? 1 : int'(regs_lock_time[23:16]);
   assign block_score_ok = int'(tr_block_sum) + int'($signed(tr_score_s3)) >= score_min;
   assign block_error_small = block_error_end >= -SettleErr && block_error_end <= SettleErr;
-  assign block_settled = block_error_small && tr_miss == 4'd0;
+  assign block_tail_ok = block_tail_end >= 0;
+  assign block_settled = block_error_small && block_tail_ok && tr_miss == 4'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_error_q <= 0;
+      block_tail_q  <= 0;
     end else if (block_word) begin
       block_error_q <= block_error_end;
+      block_tail_q  <= block_tail_end;
     end
   end
 
   ap_block_error_register :
   assert property (@(posedge clk) disable iff (!active)
       block_word |-> int'(tr_block_error) == block_error_before);
+
+  ap_block_tail_register :
+  assert property (@(posedge clk) disable iff (!active)
+      block_word |-> int'(tr_block_tail) == block_tail_before);
 
   ap_block_pass_settled :
   assert property (@(posedge clk) disable iff (!active)
@@ -378,11 +395,18 @@ module ag_tr_chk #(
 
   cp_block_refused_by_error :
   cover property (@(posedge clk) disable iff (!active)
-      block_word && tr_block_judged && block_score_ok && tr_miss == 4'd0 && !block_error_small);
+      block_word && tr_block_judged && block_score_ok && block_tail_ok && tr_miss == 4'd0 &&
+      !block_error_small);
 
   cp_block_refused_by_miss :
   cover property (@(posedge clk) disable iff (!active)
-      block_word && tr_block_judged && block_score_ok && block_error_small && tr_miss != 4'd0);
+      block_word && tr_block_judged && block_score_ok && block_error_small && block_tail_ok &&
+      tr_miss != 4'd0);
+
+  cp_block_refused_by_tail :
+  cover property (@(posedge clk) disable iff (!active)
+      block_word && tr_block_judged && block_score_ok && block_error_small && tr_miss == 4'd0 &&
+      !block_tail_ok);
 
   // PHASE LOCK
   ap_phase_lock_rises_on_block :
