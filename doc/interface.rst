@@ -488,7 +488,7 @@ and ignore writes. Classes:
      - LOCK_TIME
      - static
      - RW
-     - 0x82207331
+     - 0x82207332
      - [3:0] LOCK_COUNT, [7:4] UNLOCK_COUNT, [11:8] MISS_COUNT,
        [15:12] SCORE_LOG2, [23:16] SCORE_MIN, [27:24] UNLOCK_BLOCKS,
        [31:28] SYNC_MARGIN, block and sync counts of the lock detector,

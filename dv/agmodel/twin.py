@@ -148,12 +148,12 @@ class RealSync(timing.TimingLoop):
         self.tsync = 0.0
         self.adj = 0.0
 
-    def detect(self, positions, score, defect):
+    def detect(self, positions, score, phase_error, defect):
         """Sync timing and lock flags of one word. Returns the fine event
         error or None, with flock, plock and good before the word."""
         before = (self.flock, self.plock, self.good)
         pair = self.pairs.step(defect, positions)
-        self._phase_score(0 if defect else score, defect, before[0])
+        self._phase_score(0 if defect else score, phase_error, defect, before[0])
         plock_block = self.plock
         event = self._sync_timing(pair, defect, before[0], plock_block)
         self._lock_flags(plock_block, event)
@@ -338,7 +338,7 @@ class Twin:
         phase_error = 0.0 if defect else sum(errors)
 
         # sync detector and lock
-        event, flock_before, plock_before, good_before = self.sync.detect(positions, score, defect)
+        event, flock_before, plock_before, good_before = self.sync.detect(positions, score, phase_error, defect)
         kp, ki = self.sync.gains(plock_before, good_before)
         loop_error = self.sync.loop_error(phase_error, plock_before, good_before)
         result = self._loop(loop_error, defect, event, kp, ki)

@@ -186,7 +186,7 @@ def test_register_reset_values():
     assert registers["LOOP_GAIN"] == 0xCA9743
     assert registers["ADAPT"] == 0x362
     assert registers["LOCK_CFG"] == 0x64875440
-    assert registers["LOCK_TIME"] == 0x82207331
+    assert registers["LOCK_TIME"] == 0x82207332
     assert StreamModel({"variant": 1}).registers()["HWCFG"] & 1 == 1
 
 

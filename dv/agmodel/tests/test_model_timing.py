@@ -23,7 +23,7 @@ def test_edge_offsets_follow_the_pipeline_table():
 def test_reset_values_of_the_shared_definitions():
     assert C.LOOP_GAIN_RESET == 0xCA9743
     assert C.LOCK_CFG_RESET == 0x64875440
-    assert C.LOCK_TIME_RESET == 0x82207331
+    assert C.LOCK_TIME_RESET == 0x82207332
     assert C.PREFILTER_RESET == 0
     assert C.DEFECT_LEVEL_RESET == 0x4038
     loop = TimingLoop()
