@@ -5,7 +5,7 @@ class ag_regs_mirror;
   // The register header leaves these two at zero and points to the timing
   // notes, whose field tables give the values below.
   localparam logic [31:0] LockCfgReset = {4'd6, 4'd4, 4'd8, 4'd7, 8'd84, 8'd64};
-  localparam logic [31:0] LockTimeReset = {4'd8, 4'd2, 8'd32, 4'd7, 4'd3, 4'd3, 4'd1};
+  localparam logic [31:0] LockTimeReset = {4'd8, 4'd2, 8'd32, 4'd7, 4'd3, 4'd3, 4'd2};
 
   logic [31:0] shadow[int];  // shadow bank by address
   logic [31:0] committed[int];
