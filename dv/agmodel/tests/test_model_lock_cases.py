@@ -450,7 +450,6 @@ def slips_from_lock(lock, position):
 # error of the reference correction for a frequency error of 0.2% to
 # 0.25%. In the next three a data pair was the reference of the first
 # search window, and a sync confirmed against it gave a false fine event.
-# Seed 30110 locks late and the last two still slip (README, Known issues).
 NAMED_WIPED_A = [
     wiped_case(800, 30019, -40000, 970, 31),
     wiped_case(800, 30110, -40000, 283, 31),
@@ -484,17 +483,16 @@ def test_target_wiped_first_sync_a():
 
 
 # REPORTED PHASE LOCK
-# Model sweep runs from random start points that slipped under set lock
-# flags while phase lock rose on a passed score block alone, with the loop
-# still slipping. Phase lock is now reported from the first held sync, and
-# slips count from its rise to the end of the run. The wiped-sync case of
-# seed 37116 above is another of them.
+# Model sweep runs from random start points in which a score block passed
+# on a loop that still slipped, and bits slipped under set lock flags.
+# Slips count from the first word with phase lock set to the end of the
+# run. The wiped-sync case of seed 37116 above is another of them.
 NAMED_HELD_S = [
     # wiped_case places the enable at the 400 MHz clock of variant A. Edge
     # 30 of the variant S clock comes near bit 1,765, in the same frame.
     wiped_case(1200, 127013, -40000, 1650, 30),
 ]
-# Random-start runs that still slip under the reported lock (design review
+# Random-start runs that slipped under the reported lock (design review
 # R60): a span inside the dead zone left the loop drifting in the first,
 # and the phase sat near a bit edge under the clip in the second.
 NAMED_HELD_S += [

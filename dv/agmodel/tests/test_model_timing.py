@@ -4,7 +4,7 @@ import pytest
 from agmodel import constants as C
 from agmodel.stream import NOLOCK_WORD, OFFSET_DCO, OFFSET_LOCK
 from agmodel.timing import NcoLoop, PairTracker, TimingLoop, WindowMax, crossing_score, pair_rank
-from test_model_helpers import closed_loop_s
+from test_model_helpers import check, closed_loop_s
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
@@ -505,6 +505,71 @@ def test_unchecked_reference_runs_on_to_the_second_window():
     assert _sync(loop, (146, 244)) == 248 and loop.unchecked == 0
 
 
+def _one_frame_close(model, unchecked, runs=(), runner=None):
+    """The one-frame window of a search window reference at 100, before
+    frequency lock, with pairs of the runs given near the expected sync and
+    a runner-up at span -400. Returns the loop, t at the close, and the
+    best total, bwide and rwide before the close."""
+    loop = model()
+    assert _sync(loop, (144, 100)) is None
+    loop.unchecked = unchecked
+    _advance(loop, 470)
+    if runner is not None:
+        _word(loop, _at_span(loop, runner, -400))
+    for first, second in runs:
+        _word(loop, _at_span(loop, (first, second), 20))
+    window = (loop.window.best, loop.window.wide, loop.window.rwide)
+    event, t = _close_window(loop)
+    assert event is None and loop.flock == 0
+    return loop, t, window
+
+
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+@pytest.mark.parametrize("runs, window", [((), (0, 0, 0)), (((62, 62),), (124, 0, 0)),
+                                          (((58, 70), (63, 64)), (127, 0, 1))],
+                         ids=["empty", "narrow", "wide_runner_up"])
+def test_unchecked_reference_without_a_wide_best_is_dropped(model, runs, window):
+    # In the last window a pair of 127 (rank 253) leads a wide pair of 128
+    # (rank 244), and only the best counts
+    loop, _, before = _one_frame_close(model, 1, runs)
+    assert before == window
+    assert (loop.refok, loop.second, loop.unchecked, loop.swords, loop.window.best) == (0, 0, 0, 0, 0)
+
+    # The next word starts a search window, which closes 512 words later
+    _word(loop, _runs(72, 72, 500))
+    assert (loop.refok, loop.swords, loop.window.best) == (0, 1, 144)
+    _advance(loop, 511)
+    assert (loop.refok, loop.swords) == (0, 512)
+    _advance(loop, 1)
+    assert loop.refok == 1 and loop.accepted == (144, 500 + 32 * 512)
+    assert loop.tsync == 500 + 32 * 512 - 15456
+
+
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+@pytest.mark.parametrize("unchecked, runs, runner", [
+    (0, (), None),  # a reference that a spacing has confirmed
+    (0, ((62, 62),), None),
+    (1, ((64, 64),), None),  # a wide data pair, failing dev
+    (1, ((72, 72),), (70, 70)),  # a sync within the margin of a wide runner-up
+])
+def test_reference_runs_on_to_the_two_frame_window(model, unchecked, runs, runner):
+    loop, t, _ = _one_frame_close(model, unchecked, runs, runner)
+    assert (loop.refok, loop.second, loop.unchecked, loop.frames) == (1, 1, unchecked, 2)
+    assert loop.tsync == t - 15456
+
+
+def test_unchecked_reference_in_frequency_lock_runs_on_past_an_empty_window():
+    loop = TimingLoop()
+    _sync(loop, (144, 100))
+    loop.flock = 1
+    _advance(loop, 470)
+    event, t = _close_window(loop)
+    assert event is None
+    assert (loop.refok, loop.flock, loop.second, loop.unchecked) == (1, 1, 0, 0)
+    assert (loop.miss, loop.flywheel) == (1, 1)
+    assert loop.tsync == t - 15456
+
+
 @pytest.mark.parametrize("gap, taken", [(15456 - 1024, 1), (15456 + 1024, 1), (15456 - 1025, 0),
                                         (15456 + 1025, 0)])
 def test_cross_window_gap_limits(gap, taken):
@@ -896,7 +961,7 @@ def test_span_after_a_late_sync_is_taken_from_its_growth():
     assert (loop.plock, loop.bad, loop.last_span, loop.frames) == (1, 1, 40, 1)
     loop.fails = 1
     loop.block_word = 127
-    loop._phase_score(-5, 0, 1)
+    loop._phase_score(-5, 0, 0, 1)
     assert loop.plock == 0
     _advance(loop, 482)
     # The reference ran on past the late sync, so the span grew by 40 in a frame
@@ -1289,28 +1354,30 @@ class _PairsAt:
         return (144, t - self.spans.pop(0), 72, 72, 0)
 
 
-SCORE_UP = [5, -10, 30, 30]  # scores +1 after itself
+SCORE_UP = [5, -10, 30, 30]  # scores +1 and E = 3 after itself
+SETTLED_UP = [10, -10, -10, 10]  # two crossings at f = 4, scores +2 and E = 0 after itself
 SCORE_DOWN = ([-1, -1, -1, -1], [30, 30, 30, 30])  # each scores -1 after the other
 
 
 @pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
-def test_reported_phase_lock_waits_for_the_held_sync(model):
+def test_reported_phase_lock_is_the_score_lock(model):
     loop = model()
     loop.refok = loop.flock = 1
     loop.tsync = -5000 - 32  # t = -5000 at word 0
     # A span of 40, the same span a frame later, then a sync on time
     loop.pairs = _PairsAt(loop, [40, 40, 0])
-    # Block 0 (words 0 to 127) passes. Closes at t > 1152: word 193 runs
-    # on at t = 1176 with a strike, word 676 (t = 1176) places the reference
-    # on its sync at 1136, and word 1160 (t = 1168) holds it.
-    # Blocks 9 and 10 (words 1152 to 1407) fail, and the second clears
-    # plock at word 1407.
-    plock, reported, freq = [], [], []
+    # Block 0 (words 0 to 127) passes with a block error of 0 and sets
+    # plock at word 127. Closes at t > 1152: word 193 runs on at t = 1176
+    # with a strike, word 676 (t = 1176) places the reference on its sync
+    # at 1136, and word 1160 (t = 1168) holds it. Blocks 9 and 10 (words
+    # 1152 to 1407) fail, and the second clears plock at word 1407.
+    plock, reported, held, freq = [], [], [], []
     for n in range(1500):
-        word = SCORE_UP if n < 128 else QUIET if n <= 1160 else SCORE_DOWN[n % 2]
+        word = SETTLED_UP if n < 128 else QUIET if n <= 1160 else SCORE_DOWN[n % 2]
         result = loop.step(word)
         plock.append(loop.plock)
         reported.append(result["phase_lock"])
+        held.append(loop.held)
         freq.append(result["freq_lock"])
         if n in (193, 676, 1160):
             assert result["sync"] is not None and result["event"] is None
@@ -1319,19 +1386,21 @@ def test_reported_phase_lock_waits_for_the_held_sync(model):
         if n == 676:
             assert (loop.strike, loop.held, loop.tsync) == (0, 0, 1136 - 15456)
     assert plock == [0] * 127 + [1] * 1280 + [0] * 93
-    assert reported == [0] * 1160 + [1] * 247 + [0] * 93
+    assert reported == plock
+    assert held == [0] * 1160 + [1] * 247 + [0] * 93
     assert freq == [1] * 1500
 
 
 # PHASE SCORE
-def _block(loop, total, flock=1, defect=0):
-    """One whole score block summing to total."""
+def _block(loop, total, flock=1, defect=0, error=0):
+    """One whole score block summing to total, with word errors summing to
+    error."""
     words = 1 << loop.fields["score_log2"]
     for n in range(words - 1):
-        loop._phase_score(0, defect if n == 0 else 0, flock)
+        loop._phase_score(0, 0, defect if n == 0 else 0, flock)
         assert loop.block_word == n + 1
-    loop._phase_score(total, 0, flock)
-    assert (loop.block_word, loop.block_sum, loop.block_defect) == (0, 0, 0)
+    loop._phase_score(total, error, 0, flock)
+    assert (loop.block_word, loop.block_sum, loop.block_error, loop.block_defect) == (0, 0, 0, 0)
 
 
 def test_block_at_score_min_sets_phase_lock():
@@ -1389,14 +1458,124 @@ def test_longer_block():
     assert loop.plock == 1
 
 
+# SETTLED BLOCKS
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+@pytest.mark.parametrize("sign", [1, -1])
+def test_block_sets_phase_lock_only_with_a_small_error_sum(model, sign):
+    loop = model()
+    _block(loop, 100, error=49 * sign)
+    assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
+    _block(loop, 100, error=48 * sign)
+    assert (loop.plock, loop.passes, loop.fails) == (1, 1, 0)
+
+
+@pytest.mark.parametrize("last, plock", [(6, 1), (7, 0)])
+def test_block_error_sums_every_word_of_the_block(last, plock):
+    # 60 words of +12, 60 of -12 and 8 of +6 sum to 48, and one eighth
+    # more in the last word makes 49
+    loop = TimingLoop()
+    for error in [12] * 60 + [-12] * 60 + [6] * 7 + [last]:
+        loop._phase_score(1, error, 0, 1)
+    assert (loop.plock, loop.passes, loop.block_error) == (plock, plock, 0)
+
+
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+def test_block_sets_phase_lock_only_with_the_last_sync_confirmed(model):
+    loop = model()
+    loop.miss = 1
+    _block(loop, 100)
+    assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
+    loop.miss = 0
+    _block(loop, 100)
+    assert (loop.plock, loop.passes) == (1, 1)
+
+
+def test_unsettled_block_counts_as_a_block_that_does_not_pass():
+    loop = TimingLoop(lock_time=C.LOCK_TIME_RESET & ~0xF | 2)
+    _block(loop, 40)
+    _block(loop, 40, error=-49)
+    assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
+    _block(loop, 40)
+    assert (loop.plock, loop.passes) == (0, 1)
+    _block(loop, 40)
+    assert (loop.plock, loop.passes) == (1, 2)
+
+    # In phase lock it clears passes and keeps plock, and it is a fail only
+    # below zero
+    _block(loop, 40, error=60)
+    assert (loop.plock, loop.passes, loop.fails) == (1, 0, 0)
+    _block(loop, -1, error=60)
+    assert (loop.plock, loop.passes, loop.fails) == (1, 0, 1)
+    loop.miss = 1
+    _block(loop, -1)
+    assert (loop.plock, loop.fails) == (0, 2)
+
+
+def _block_end_at_close(model, miss, spans):
+    """A reference in frequency lock with miss given, whose tracking window
+    closes at word 127, the last word of score block 0. The words score
+    255 with E = 0, and a sync at each span given forms at t = 24."""
+    loop = model()
+    loop.refok = loop.flock = 1
+    loop.miss = miss
+    loop.tsync = -2920  # t = 1144 at word 126 and 1176 at word 127
+    loop.pairs = _PairsAt(loop, spans)
+    results = [loop.step(SETTLED_UP) for _ in range(128)]
+    assert loop.block_word == 0
+    return loop, results
+
+
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+def test_block_takes_miss_before_the_sync_timing_of_its_last_word(model):
+    # The sync confirmed at word 127 clears miss after the block has ended
+    # on miss = 1, so the block does not pass
+    loop, results = _block_end_at_close(model, 1, [0])
+    assert results[127]["sync"] is not None and results[127]["event"] is None
+    assert (loop.miss, loop.plock, loop.passes, loop.held) == (0, 0, 0, 0)
+    assert [result["phase_lock"] for result in results] == [0] * 128
+    lock = [loop.step(SETTLED_UP)["phase_lock"] for _ in range(128)]
+    assert lock == [0] * 127 + [1]
+
+    # A window without a sync at word 127 counts a miss after the block
+    # has passed on miss = 0
+    loop, results = _block_end_at_close(model, 0, [])
+    assert results[127]["sync_miss"] == 1
+    assert (loop.miss, loop.plock, loop.passes) == (1, 1, 1)
+    assert [result["phase_lock"] for result in results] == [0] * 127 + [1]
+
+
+@pytest.mark.parametrize("words, passes", [(16, 1), (17, 0)])
+def test_block_error_takes_the_unclipped_word_error(words, passes):
+    # Below two good syncs in phase lock variant S clips E = 3 to 2 in the
+    # loop, while the block sums the whole error. 17 words sum to 51 there,
+    # against 34 clipped.
+    loop = _locked(0)
+    loop.tsync = -15000  # no window closes in this block
+    for n in range(128):
+        result = loop.step(SCORE_UP if n < words else SETTLED_UP)
+        assert result["phase_error"] == (3 if n < words else 0)
+    assert loop.integrator == BASE + words * 2 * (1 << 12)
+    assert (loop.plock, loop.passes, loop.fails) == (1, passes, 0)
+
+
+def test_defect_word_adds_no_block_error():
+    loop = TimingLoop()
+    loop.step(SCORE_UP)
+    loop.step(SCORE_UP, defect=1)
+    assert (loop.block_word, loop.block_error, loop.block_defect) == (2, 3, 1)
+    loop.step(SCORE_UP)
+    assert loop.block_error == 6
+
+
 def test_fine_event_restarts_the_block():
     loop = TimingLoop()
     for _ in range(50):
-        loop._phase_score(1, 0, 1)
+        loop._phase_score(1, -3, 0, 1)
+    assert (loop.block_sum, loop.block_error) == (50, -150)
     loop.passes = 3
     loop.fails = 2
     loop._lock_flags(0, 300)
-    assert (loop.block_word, loop.block_sum, loop.passes, loop.fails) == (0, 0, 0, 0)
+    assert (loop.block_word, loop.block_sum, loop.block_error, loop.passes, loop.fails) == (0, 0, 0, 0, 0)
 
 
 def test_slip_wins_over_a_block_that_passes_in_the_same_word():
@@ -1407,7 +1586,7 @@ def test_slip_wins_over_a_block_that_passes_in_the_same_word():
     assert (loop.plock, loop.bad) == (1, 2)
     _advance(loop, 482)
     loop.block_word = 127
-    loop._phase_score(40, 0, 1)
+    loop._phase_score(40, 0, 0, 1)
     assert (loop.plock, loop.passes) == (1, 1)
     _sync(loop, (144, loop.tsync + 32 - 8))
     assert (loop.plock, loop.block_word, loop.passes, loop.held) == (0, 0, 0, 0)
@@ -1418,7 +1597,7 @@ def test_block_that_clears_phase_lock_lets_the_sync_make_a_fine_event():
     _advance(loop, 482)
     loop.fails = 1
     loop.block_word = 127
-    loop._phase_score(-5, 0, 1)
+    loop._phase_score(-5, 0, 0, 1)
     assert loop.plock == 0
     t = loop.tsync + 32
     assert _sync(loop, (144, t - 40)) == 40
@@ -1714,5 +1893,5 @@ TARGET_CASES = [
 @pytest.mark.target
 @pytest.mark.parametrize("rate, seed, ppm", TARGET_CASES)
 def test_target_lock_within_8000_bits(rate, seed, ppm):
-    times = lock_run(rate, seed, ppm)
-    assert times["both"] is not None and times["both"] <= 8000
+    lock = lock_run(rate, seed, ppm)["both"]
+    check("lock_time", lock is not None and lock <= 8000, "lock at %s bits" % lock)

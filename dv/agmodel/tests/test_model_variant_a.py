@@ -21,6 +21,7 @@ from agmodel.interp_loop import (
 from agmodel.stream import OFFSET_QUAL_A, StreamModel
 from agmodel.timing import NcoLoop
 from test_frontend import reference_sample
+from test_model_helpers import check
 
 START = 20000  # NCO_INIT clear of both clamps
 E3 = [5, -10, 30, 30]  # phase error 3
@@ -721,5 +722,6 @@ TARGET_CASES_A = [
 @pytest.mark.parametrize("rate, seed, ppm", TARGET_CASES_A)
 def test_target_variant_a_lock_and_timing(rate, seed, ppm):
     result = lock_run_a(rate, ppm, seed, bits=32000, tail=16000)
-    assert result["phase_lock"] is not None and result["phase_lock"] <= 8000
-    assert result["rms"] <= 0.03
+    lock = result["phase_lock"]
+    check("lock_time", lock is not None and lock <= 8000, "lock at %s bits" % lock)
+    check("rms", result["rms"] <= 0.03, "RMS timing error %.4f" % result["rms"])

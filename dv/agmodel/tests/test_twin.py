@@ -8,6 +8,7 @@ from agmodel import frontend as fe
 from agmodel import mmse
 from agmodel import timing
 from agmodel import twin
+from test_model_helpers import check
 
 
 def ideal_samples(bits):
@@ -106,8 +107,9 @@ def test_twin_locks_from_4_percent_within_8000_bits(ppm):
     first_row = 36 + 1 - fe.ADC_LATENCY
     position = frontend.sample_positions()[first_row : first_row + words, 0]
     locks = model.lock_trace()
-    assert locks[-1000:].all()
-    assert position[np.flatnonzero(locks == 0)[-1] + 1] < 8000
+    check("locked_at_end", locks[-1000:].all(), "phase lock clear in the last 1,000 words")
+    lock = position[np.flatnonzero(locks == 0)[-1] + 1]
+    check("lock_time", lock < 8000, "lock at %.0f bits" % lock)
 
 
 # SYNC RULES OF THE TWIN AGAINST THE BIT-EXACT LOOP
@@ -240,6 +242,24 @@ def test_twin_takes_a_clear_winner_that_fails_dev_over_two_frames():
         assert _frame(loop, (160, 244)) is None  # dev 14
         assert (loop.refok, loop.second, loop.flock, loop.frames) == (1, 0, 0, 1)
         assert loop.tsync == 244 - 15456
+
+
+def test_twin_block_error_sums_the_real_word_errors():
+    model = twin.Twin(np.zeros(C.NTAP))
+    words = [[5.0, -10.0, 30.0, 30.0], [-8.0, 20.0, -3.0, 9.0], [12.5, -0.5, -7.0, 2.0]] * 2
+    expected = 0.0
+    last = [0.0, 0.0]  # x(4n-2), x(4n-1)
+    for word in words:
+        # Detector samples one sample late, pair j from d(4n+j-1) to d(4n+j)
+        d = last + word[:3]
+        for a, b in zip(d[:-1], d[1:]):
+            if (a < 0) != (b < 0):
+                expected += 4.0 - 8.0 * abs(a) / (abs(a) + abs(b))
+        last = word[2:]
+        model._timing(word, 0)
+    model._timing([-5.0, 5.0, -5.0, 5.0], 1)
+    assert model.sync.block_word == len(words) + 1
+    assert model.sync.block_error == pytest.approx(expected)
 
 
 def test_twin_keeps_the_margin_in_the_one_frame_window_only():
