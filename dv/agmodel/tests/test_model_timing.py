@@ -1400,7 +1400,7 @@ def _block(loop, total, flock=1, defect=0, error=0):
         loop._phase_score(0, 0, defect if n == 0 else 0, flock)
         assert loop.block_word == n + 1
     loop._phase_score(total, error, 0, flock)
-    assert (loop.block_word, loop.block_sum, loop.block_error, loop.block_defect) == (0, 0, 0, 0)
+    assert (loop.block_word, loop.block_sum, loop.block_error, loop.block_tail, loop.block_defect) == (0,) * 5
 
 
 def test_block_at_score_min_sets_phase_lock():
@@ -1558,6 +1558,36 @@ def test_block_error_takes_the_unclipped_word_error(words, passes):
     assert (loop.plock, loop.passes, loop.fails) == (1, passes, 0)
 
 
+def _tail_block(loop, dip):
+    """One block that scores +1 in each word before word dip, -1 in word
+    dip and 0 after it."""
+    words = 1 << loop.fields["score_log2"]
+    for n in range(words):
+        score = 1 if n < dip else -1 if n == dip else 0
+        loop._phase_score(score, 0, 0, 1)
+    assert loop.block_tail == 0
+
+
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+def test_block_sets_phase_lock_only_with_a_tail_score_not_negative(model):
+    # Scores 95 over the block and -1 over words 96 to 127, with E = 0
+    loop = model()
+    for n in range(128):
+        loop._phase_score(1 if n < 96 else -1 if n == 127 else 0, 0, 0, 1)
+    assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
+    # 96 over the block and 0 over its tail
+    for n in range(128):
+        loop._phase_score(1 if n < 96 else 0, 0, 0, 1)
+    assert (loop.plock, loop.passes, loop.fails) == (1, 1, 0)
+
+
+@pytest.mark.parametrize("log2, dip, plock", [(7, 95, 1), (7, 96, 0), (8, 223, 1), (8, 224, 0)])
+def test_tail_is_the_last_32_words_of_the_block(log2, dip, plock):
+    loop = TimingLoop(lock_time=C.LOCK_TIME_RESET & ~0xF000 | log2 << 12)
+    _tail_block(loop, dip)
+    assert (loop.plock, loop.passes) == (plock, plock)
+
+
 def test_defect_word_adds_no_block_error():
     loop = TimingLoop()
     loop.step(SCORE_UP)
@@ -1569,13 +1599,14 @@ def test_defect_word_adds_no_block_error():
 
 def test_fine_event_restarts_the_block():
     loop = TimingLoop()
-    for _ in range(50):
+    for _ in range(100):
         loop._phase_score(1, -3, 0, 1)
-    assert (loop.block_sum, loop.block_error) == (50, -150)
+    assert (loop.block_sum, loop.block_error, loop.block_tail) == (100, -300, 4)
     loop.passes = 3
     loop.fails = 2
     loop._lock_flags(0, 300)
-    assert (loop.block_word, loop.block_sum, loop.block_error, loop.passes, loop.fails) == (0, 0, 0, 0, 0)
+    assert (loop.block_word, loop.block_sum, loop.block_error, loop.block_tail) == (0, 0, 0, 0)
+    assert (loop.passes, loop.fails) == (0, 0)
 
 
 def test_slip_wins_over_a_block_that_passes_in_the_same_word():
