@@ -8,6 +8,7 @@ from test_model_helpers import check, closed_loop_s
 
 BASE = 15000 * 65536  # integrator at the reset DCO_INIT
 QUIET = [30, 30, 30, 30]  # a word without crossings
+ONE_BLOCK = C.LOCK_TIME_RESET & ~0xF | 1  # LOCK_COUNT 1, phase lock on a single passing block
 
 
 # LATENCY
@@ -34,7 +35,7 @@ def test_reset_values_of_the_shared_definitions():
         "total_tol": 8,
         "phase_tol": 4,
         "fine_dead": 6,
-        "lock_count": 1,
+        "lock_count": 2,
         "unlock_count": 3,
         "miss_count": 3,
         "score_log2": 7,
@@ -1361,7 +1362,7 @@ SCORE_DOWN = ([-1, -1, -1, -1], [30, 30, 30, 30])  # each scores -1 after the ot
 
 @pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
 def test_reported_phase_lock_is_the_score_lock(model):
-    loop = model()
+    loop = model(lock_time=ONE_BLOCK)
     loop.refok = loop.flock = 1
     loop.tsync = -5000 - 32  # t = -5000 at word 0
     # A span of 40, the same span a frame later, then a sync on time
@@ -1392,19 +1393,20 @@ def test_reported_phase_lock_is_the_score_lock(model):
 
 
 # PHASE SCORE
-def _block(loop, total, flock=1, defect=0, error=0):
+def _block(loop, total, flock=1, defect=0, error=0, tail=None):
     """One whole score block summing to total, with word errors summing to
-    error."""
+    error and its last word scoring tail (total unless given)."""
+    tail = total if tail is None else tail
     words = 1 << loop.fields["score_log2"]
     for n in range(words - 1):
-        loop._phase_score(0, 0, defect if n == 0 else 0, flock)
+        loop._phase_score(total - tail if n == 0 else 0, 0, defect if n == 0 else 0, flock)
         assert loop.block_word == n + 1
-    loop._phase_score(total, error, 0, flock)
+    loop._phase_score(tail, error, 0, flock)
     assert (loop.block_word, loop.block_sum, loop.block_error, loop.block_tail, loop.block_defect) == (0,) * 5
 
 
 def test_block_at_score_min_sets_phase_lock():
-    loop = TimingLoop()
+    loop = TimingLoop(lock_time=ONE_BLOCK)
     _block(loop, 31)
     assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
     _block(loop, 32)
@@ -1412,7 +1414,7 @@ def test_block_at_score_min_sets_phase_lock():
 
 
 def test_no_phase_lock_without_frequency_lock():
-    loop = TimingLoop()
+    loop = TimingLoop(lock_time=ONE_BLOCK)
     _block(loop, 100, flock=0)
     assert (loop.plock, loop.passes) == (0, 1)
     _block(loop, 100, flock=1)
@@ -1420,18 +1422,57 @@ def test_no_phase_lock_without_frequency_lock():
 
 
 def test_lock_count_blocks_in_a_row():
-    loop = TimingLoop(lock_time=C.LOCK_TIME_RESET & ~0xF | 2)
+    loop = TimingLoop(lock_time=C.LOCK_TIME_RESET & ~0xF | 3)
     _block(loop, 40)
-    assert loop.plock == 0
+    _block(loop, 40)
+    assert (loop.plock, loop.passes) == (0, 2)
     _block(loop, 20)
     _block(loop, 40)
-    assert (loop.plock, loop.passes) == (0, 1)
     _block(loop, 40)
-    assert loop.plock == 1
+    assert (loop.plock, loop.passes) == (0, 2)
+    _block(loop, 40)
+    assert (loop.plock, loop.passes) == (1, 3)
+
+
+# Blocks between two passing blocks, with the passes they leave
+BETWEEN = {
+    "score": ({"total": 31}, 0),
+    "error": ({"total": 40, "error": -49}, 0),
+    "tail": ({"total": 40, "tail": -1}, 0),
+    "miss": ({"total": 40, "miss": 1}, 0),
+    "defect": ({"total": -500, "defect": 1}, 1),
+}
+
+
+@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
+@pytest.mark.parametrize("between", list(BETWEEN))
+def test_reset_lock_count_takes_two_passing_blocks_in_a_row(model, between):
+    loop = model()
+    assert loop.fields["lock_count"] == 2
+    _block(loop, 32)
+    assert (loop.plock, loop.passes) == (0, 1)
+    _block(loop, 32)
+    assert (loop.plock, loop.passes, loop.fails) == (1, 2, 0)
+
+    # A block that does not pass restarts the count, and a defect block
+    # leaves it as it stands
+    loop = model()
+    _block(loop, 32)
+    block, passes = BETWEEN[between]
+    block = dict(block)
+    loop.miss = block.pop("miss", 0)
+    _block(loop, **block)
+    loop.miss = 0
+    assert (loop.plock, loop.passes, loop.fails) == (0, passes, 0)
+    _block(loop, 32)
+    assert (loop.plock, loop.passes) == (passes, passes + 1)
+    _block(loop, 32)
+    assert (loop.plock, loop.passes) == (1, passes + 2)
 
 
 def test_blocks_below_zero_clear_phase_lock():
     loop = TimingLoop()
+    _block(loop, 50)
     _block(loop, 50)
     _block(loop, 0)  # zero is not below zero
     _block(loop, -1)
@@ -1453,7 +1494,7 @@ def test_block_with_a_defect_word_is_neutral():
 
 
 def test_longer_block():
-    loop = TimingLoop(lock_time=C.LOCK_TIME_RESET & ~0xF000 | 0x8000)
+    loop = TimingLoop(lock_time=ONE_BLOCK & ~0xF000 | 0x8000)
     _block(loop, 32)
     assert loop.plock == 1
 
@@ -1462,7 +1503,7 @@ def test_longer_block():
 @pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
 @pytest.mark.parametrize("sign", [1, -1])
 def test_block_sets_phase_lock_only_with_a_small_error_sum(model, sign):
-    loop = model()
+    loop = model(lock_time=ONE_BLOCK)
     _block(loop, 100, error=49 * sign)
     assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
     _block(loop, 100, error=48 * sign)
@@ -1473,7 +1514,7 @@ def test_block_sets_phase_lock_only_with_a_small_error_sum(model, sign):
 def test_block_error_sums_every_word_of_the_block(last, plock):
     # 60 words of +12, 60 of -12 and 8 of +6 sum to 48, and one eighth
     # more in the last word makes 49
-    loop = TimingLoop()
+    loop = TimingLoop(lock_time=ONE_BLOCK)
     for error in [12] * 60 + [-12] * 60 + [6] * 7 + [last]:
         loop._phase_score(1, error, 0, 1)
     assert (loop.plock, loop.passes, loop.block_error) == (plock, plock, 0)
@@ -1481,7 +1522,7 @@ def test_block_error_sums_every_word_of_the_block(last, plock):
 
 @pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
 def test_block_sets_phase_lock_only_with_the_last_sync_confirmed(model):
-    loop = model()
+    loop = model(lock_time=ONE_BLOCK)
     loop.miss = 1
     _block(loop, 100)
     assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
@@ -1514,8 +1555,9 @@ def test_unsettled_block_counts_as_a_block_that_does_not_pass():
 def _block_end_at_close(model, miss, spans):
     """A reference in frequency lock with miss given, whose tracking window
     closes at word 127, the last word of score block 0. The words score
-    255 with E = 0, and a sync at each span given forms at t = 24."""
-    loop = model()
+    255 with E = 0, and a sync at each span given forms at t = 24. One
+    passing block sets phase lock."""
+    loop = model(lock_time=ONE_BLOCK)
     loop.refok = loop.flock = 1
     loop.miss = miss
     loop.tsync = -2920  # t = 1144 at word 126 and 1176 at word 127
@@ -1571,7 +1613,7 @@ def _tail_block(loop, dip):
 @pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
 def test_block_sets_phase_lock_only_with_a_tail_score_not_negative(model):
     # Scores 95 over the block and -1 over words 96 to 127, with E = 0
-    loop = model()
+    loop = model(lock_time=ONE_BLOCK)
     for n in range(128):
         loop._phase_score(1 if n < 96 else -1 if n == 127 else 0, 0, 0, 1)
     assert (loop.plock, loop.passes, loop.fails) == (0, 0, 0)
@@ -1583,7 +1625,7 @@ def test_block_sets_phase_lock_only_with_a_tail_score_not_negative(model):
 
 @pytest.mark.parametrize("log2, dip, plock", [(7, 95, 1), (7, 96, 0), (8, 223, 1), (8, 224, 0)])
 def test_tail_is_the_last_32_words_of_the_block(log2, dip, plock):
-    loop = TimingLoop(lock_time=C.LOCK_TIME_RESET & ~0xF000 | log2 << 12)
+    loop = TimingLoop(lock_time=ONE_BLOCK & ~0xF000 | log2 << 12)
     _tail_block(loop, dip)
     assert (loop.plock, loop.passes) == (plock, plock)
 
