@@ -22,7 +22,8 @@ of variant A with the first sync wiped out gave R55 and R56. The slips
 under set flags left after that were taken up by reporting phase lock
 from the first sync that holds the reference, and the review of that
 change, from the requirements, the plan and the change alone, gave R57 to
-R60.
+R60. The slips under the reported lock and the late locks left after that
+were traced in random runs of both variants, which gave R61 to R63.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -740,13 +741,14 @@ of them pass.
        1.55 Gbit/s -4%, wiped, 46 slips) and 516 (S, 0.8 Gbit/s -4%, 3
        slips).
      - high
-     - Phase lock is reported (``tr_phase_lock``, STATUS.PHASE_LOCK,
-       NOLOCK) only from the first confirmed sync in phase lock that holds
-       the reference, whose span covers the frame since the fine event.
-       The near check takes that sync near the expected point past a tie,
-       the margin, the narrow band and ``bnext``. The internal ``plock``
-       still sets the gears and the clip. The reported lock comes up to a
-       frame later, and more runs miss 8,000 bits (README, Known issues).
+     - Phase lock was reported (``tr_phase_lock``, STATUS.PHASE_LOCK,
+       NOLOCK) only from the first confirmed sync in phase lock that held
+       the reference, whose span covered the frame since the fine event.
+       That wait cost up to a frame of lock time and is replaced by the
+       settled score block of R61 and R62. The near check, which takes
+       that sync near the expected point past a tie, the margin, the
+       narrow band and ``bnext``, still places the reference for the
+       gears.
      - ``test-lock_guard``, ``test-va_lock_guard``,
        ``test-lock_slip_random``, ``test_target_held_lock_case_s``,
        ``test_target_held_lock_case_a``, the near-check tests of
@@ -785,8 +787,69 @@ of them pass.
        685, enable at edge 36) held at a span of -6 with its phase near a
        bit edge under the clip, and one bit slipped half a frame later.
      - high
-     - None in this release (README, Known issues). A FINE_DEAD of 3
-       removes the slip of seed 111189, but it made 17 of 150 variant A
-       random-start runs of ``make lock-sweep`` late against 6, so the
-       reset value stays.
+     - R61. A FINE_DEAD of 3 removes the slip of seed 111189, but it made
+       17 of 150 variant A random-start runs of ``make lock-sweep`` late
+       against 6, so the reset value stays.
      - ``make lock-sweep`` (set S-random)
+   * - R61
+     - Both variants, random start points, with and without the first
+       sync wiped out. Variant S: a first spacing measured on a pair
+       beside the sync left the loop about 0.1% to 0.2% off. Its drift
+       per frame stayed within 4*FINE_DEAD, so no fine event followed,
+       the strike rule took a second wide span whose growth lay inside
+       the dead zone for a sync a run beside the reference, and the near
+       check held the reference on the drifted sync. Phase lock was
+       reported and the loop slipped slowly under it (1.6 Gbit/s +4%,
+       first sync wiped, start at 288,547,943 fs, enable at edge 44: 10
+       bits between bits 15,890 and 29,133). Seed 111189 of R60 fails the
+       same way, and seed 8359 as variant A below. Variant A (1.55 Gbit/s
+       -4%, NCO_INIT 0x4211, start at 879,970,894 fs, enable at edge 57):
+       the reported lock rose with ``good = 1``, the integrator wandered
+       by about 9 codes under the acquisition gains, and the phase walked
+       to a bit edge and slipped a bit about 1,000 bits after the lock
+       rose. Phase lock fell 3,650 bits after the slip, at the second
+       failing score block.
+     - high
+     - A score block passes only when, besides the score, the sum of its
+       word errors is within 48 (``|berr| <= 48``) and no sync has been
+       missed since the last confirmed one (``miss = 0``). A block sum of
+       48 is about 12 codes of frequency that the integrator has not yet
+       taken up, and a loop 0.1% to 0.2% off sums to 100 or more. On the
+       sets of ``make lock-sweep`` one run still slips under the reported
+       lock (S, first sync wiped, seed 127144, 2 bits).
+     - ``test-lock_slip_guard``, ``test-va_lock_slip_guard``, ``make
+       lock-sweep``
+   * - R62
+     - Both variants, random start points. Phase lock was reported from
+       the first sync after the passing score block, about two frames
+       after the sync that became the first reference, so a run that
+       lost no frame had less than a frame to spare against 8,000 bits.
+       A lost sync, a tie or the margin, a cross-window candidate one run
+       off or a data pair taken as the first reference each cost at
+       least a frame and could make such a run late. In ``make lock-sweep`` 12 of 300
+       random-start runs of variant S and 6 of 150 of variant A were
+       late, and 75 and 45 of 150 with the first sync wiped out.
+     - high
+     - The reported phase lock is ``plock``, set by a passing score block
+       with the word errors settled (R61), one block after the fine event
+       at the earliest. The held sync, the strike rule and the near check
+       still place the reference and drive the gears and the clip. With
+       R63 the late runs of ``make lock-sweep`` are 4 of 300 and 1 of 150
+       (S and A, random start), 24 and 15 of 150 (first sync wiped), and
+       1 and 0 of 90 (extreme asymmetry).
+     - ``test-lock_time_guard``, ``test-va_lock_time_guard``, ``make
+       lock-sweep``
+   * - R63
+     - Both variants, the first sync after the enable wiped out. The
+       first search window held no sync and accepted a data pair as the
+       reference. Its first tracking window had no wide best pair, so the
+       reference ran on to the two-frame window, and only the search
+       window after that could find the sync, two frames later.
+     - high
+     - Before frequency lock, an unchecked reference whose first tracking
+       window confirms no sync and whose best pair there is not wide is
+       dropped at that close, and a new search window starts. A true sync
+       whose next sync is missed mostly still leaves a wide pair in the
+       window and runs on to the two-frame window.
+     - ``test-lock_time_guard``, ``test-va_lock_time_guard``, ``make
+       lock-sweep``

@@ -851,11 +851,17 @@ Lock state
 ----------
 
 STATUS.FREQ_LOCK and STATUS.PHASE_LOCK follow the lock detector of the
-timing recovery notes. LOCK_WORDS clears when a run starts and takes the
-value of WORD_COUNT in the first cycle of the run in which PHASE_LOCK reads
-high, so it gives the words from enable to the first phase lock. Only
-cycles in which CTRL.ENABLE reads one belong to the run here. It holds
-that value to the end of the run and after it.
+timing recovery notes. PHASE_LOCK is set by a passing score block of the
+phase detector once frequency lock holds, and a block passes only with the
+last sync confirmed and the word errors of the block settled (section
+"Phase score" of those notes). It falls when the syncs show a slip, on
+failing score blocks and with FREQ_LOCK.
+
+LOCK_WORDS clears when a run starts and takes the value of WORD_COUNT in
+the first cycle of the run in which PHASE_LOCK reads high, so it gives the
+words from enable to the first phase lock. Only cycles in which
+CTRL.ENABLE reads one belong to the run here. It holds that value to the
+end of the run and after it.
 
 Quality measure
 ---------------

@@ -202,6 +202,30 @@ Every run starts the design's registers from random values
        planned edge. Two random runs have the first sync wiped out and one
        has the extreme asymmetry of the channel notes, each at 0.8, 1.2 or
        1.6 Gbit/s from -4% or +4%, drawn from the test seed.
+   * - ``lock_slip_guard``
+     - The checks of ``lock_slip_random`` on a planned run of the model
+       lock sweep and six random runs. Slips are counted at every sampling
+       instant while PHASE_LOCK is set (``slips``) and lock time from
+       channel edge 0 (``lock-time``). The planned run is channel seed
+       111189 at 0.8 Gbit/s +4% from bit 1,574 with CTRL.ENABLE at edge
+       44, which slipped 5 bits under PHASE_LOCK in the model when a score
+       block could pass without settled word errors. The test checks that
+       CTRL.ENABLE rises at the planned edge. Two random runs are on a
+       plain channel, two have the first sync after word 0 wiped out as in
+       ``va_lock_slip_wiped`` and two the extreme asymmetry, each at 0.8,
+       1.2 or 1.6 Gbit/s from -4% or +4%, drawn from the test seed.
+   * - ``lock_time_guard``
+     - The checks of ``lock_slip_guard`` on five planned runs of the model
+       lock sweep and three random runs (one plain, one with the first
+       sync wiped out, one with the extreme asymmetry). The planned runs
+       are channel seed 127066 at 0.8 Gbit/s -4% from bit 59 at edge 26,
+       127112 at 1.2 Gbit/s +4% from bit 686 at edge 39, 127134 at 1.6
+       Gbit/s -4% from bit 1,878 at edge 31 and 127123 at 0.8 Gbit/s +4%
+       from bit 729 at edge 49, each with the first sync wiped out, and
+       111097 at 1.2 Gbit/s -4% from bit 1,491 at edge 27. In the model
+       they locked at bits 9,753 to 13,729 when phase lock waited for the
+       sync after the score block, and at bits 4,542 to 6,829 on the
+       present rules.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -576,6 +600,22 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        Gbit/s +4% from bit 1,302 at edge 35, and seed 37116 at 1.55 Gbit/s
        -4% from bit 1,435 at edge 46 with the first sync wiped out. The
        random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
+   * - ``va_lock_slip_guard``
+     - As ``lock_slip_guard`` with NCO_INIT and channel samples as in
+       ``va_lock_guard``. It has no planned run, and its six random runs
+       are drawn at 0.8, 1.2 or 1.55 Gbit/s.
+   * - ``va_lock_time_guard``
+     - As ``lock_time_guard`` with NCO_INIT and channel samples as in
+       ``va_lock_guard``. The planned runs are channel seed 127066 at 0.8
+       Gbit/s -4% from bit 59 at edge 26, 127115 at 1.2 Gbit/s -4% from
+       bit 722 at edge 31, 127134 at 1.55 Gbit/s -4% from bit 1,878 at
+       edge 31 and 127027 at 0.8 Gbit/s +4% from bit 200 at edge 26, each
+       with the first sync wiped out, 111092 at 1.55 Gbit/s -4% from bit
+       313 at edge 30, and 132009 at 0.8 Gbit/s +4% from bit 1,661 at
+       edge 32 with the extreme asymmetry. In the model they locked at
+       bits 8,150 to 14,887 when phase lock waited for the sync after the
+       score block, and at bits 6,165 to 7,326 on the present rules. The
+       random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
        then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655
@@ -903,7 +943,9 @@ Decisions
   counter aligns on the data. A slip is any later change of the instant to
   bit mapping.
 - The true-bit tests (``lock_d3``, ``va_lock_d3``, ``lock_slip_random``,
-  ``va_lock_slip_wiped``, ``lock_guard``, ``va_lock_guard``) search no alignment, so a run whose equalizer
+  ``va_lock_slip_wiped``, ``lock_guard``, ``va_lock_guard``,
+  ``lock_slip_guard``, ``va_lock_slip_guard``, ``lock_time_guard``,
+  ``va_lock_time_guard``) search no alignment, so a run whose equalizer
   settles off centre fails. Each failed check of theirs prints one line,
   ``CHECK-FAIL`` followed by the test, channel seed, start, offset and
   check (for example ``lock_d3-seed8101-start1059962009fs-plus4-d3``), so

@@ -4,16 +4,17 @@ Timing recovery
 ``ag_tr`` closes the sampling loop of variant S. It takes the conditioned
 words from ``ag_cond``, ahead of the equalizer, and drives the 14-bit DCO
 word. A frequency detector measures the 9T-9T sync of every 1,932-bit
-frame, a zero-crossing phase detector takes an error from every crossing of
-the four sample pairs of a word, and a PI loop filter turns both into the
-DCO word. A lock detector reports frequency and phase lock, switches the
-loop from acquisition to tracking gains and drops back to acquisition when
-lock is lost. Frequency lock comes from the sync spacing. Phase lock is
-reported once a score of the phase detector over a block of words has
-passed and the next sync has confirmed the phase, and the syncs then watch
-for slips. The structure follows the FD, PD, loop filter and
-DCO of the parallel data PLL in "Parallel Data Extraction Architecture for
-High-speed Playback of High-density Optical Disc" (Choi), section 2.
+frame, a zero-crossing phase detector takes an error from every crossing
+of the four sample pairs of a word, and a PI loop filter turns both into
+the DCO word. A lock detector reports frequency and phase lock, switches
+the loop from acquisition to tracking gains and drops back to acquisition
+when lock is lost. Frequency lock comes from the sync spacing. Phase lock
+is set when a score of the phase detector over a block of words passes
+with the word errors of the block settled and the last sync confirmed, and
+the syncs then watch for slips. The structure follows the FD, PD, loop
+filter and DCO of the parallel data PLL in "Parallel Data Extraction
+Architecture for High-speed Playback of High-density Optical Disc" (Choi),
+section 2.
 
 Everything below is bit exact. A model that follows these notes produces
 the same DCO word, lock flags and clamp flags as the RTL for every word.
@@ -671,9 +672,12 @@ tracking window.
      = t - 15456``, ``miss = min(miss + 1, 15)`` and ``frames = min(frames
      + 1, 3)``. With ``P = 1`` and ``held = 1`` also ``good = min(good +
      1, 15)``.
-   - Not confirmed, ``F = 0``, ``second = 0``: the reference runs on to its
-     second frame, ``tsync = t - 15456``, ``second = 1``, ``frames =
-     min(frames + 1, 3)``, and ``unchecked`` keeps its value.
+   - Not confirmed, ``F = 0``, ``second = 0``, with ``unchecked = 1`` and
+     ``bwide = 0`` (an empty window included): the reference is dropped,
+     ``refok = 0``.
+   - Not confirmed, ``F = 0``, ``second = 0`` otherwise: the reference runs
+     on to its second frame, ``tsync = t - 15456``, ``second = 1``,
+     ``frames = min(frames + 1, 3)``, and ``unchecked`` keeps its value.
    - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
      ``dev``: the winner becomes the reference, placed as above, and
      ``second = 0``, so a one-frame window follows. Its total has already
@@ -682,11 +686,6 @@ tracking window.
      reference is dropped, ``refok = 0``.
 
    While the window is open (``t <= W + 128``) ``tsync = t``.
-
-   The *reported phase lock*, which drives ``tr_phase_lock``,
-   STATUS.PHASE_LOCK and NOLOCK, is ``plock AND held`` after step 4. It
-   rises only at a confirmed sync inside the dead zone once a score block
-   has passed, and it falls with ``plock``.
 3. If ``flock = 1`` and ``miss >= max(MISS_COUNT, 1)``: ``flock = 0``,
    ``miss = 0``, ``refok = 0``. This is the loss of frequency lock.
 4. If ``flock = 0`` then ``plock = 0``. If a fine event occurred in step 1
@@ -704,6 +703,10 @@ tracking window.
    word enters its pair and sets ``swords = swords + 1``. With ``refok = 1`` and no window closed in this
    word, the pair enters when ``|t - d| <= W``, and ``wdef = wdef OR
    def(n)`` when ``t >= -W``.
+
+The reported phase lock (``tr_phase_lock``, STATUS.PHASE_LOCK and NOLOCK)
+is ``plock`` after step 4. It rises only at the end of a passing score
+block and falls with ``plock``.
 
 A fine event of word *n* also sets ``await = 3`` and
 
@@ -726,15 +729,16 @@ offset a reference cannot run on over it: two frames drift by 1,236
 eighths, outside the one-frame window. A reference whose window passes
 without a winner therefore waits for a second window at two frames, twice
 as wide, and a sync confirmed there gives a fine event from half its span.
-The two windows do not overlap. In the first window a winner whose ``dev``
-fails is treated as no winner rather than as a new reference. It is most
-often the 8T-9T pair beside a sync whose other run merged with a missed 2T
-crossing, and a reference on it would shift the next spacing by 9T. In the
-second window such a winner does become the reference, and a one-frame
-window follows. The two-frame span of a true sync can fail ``dev`` when
-the loop is still far off the rate, and dropping the reference there cost
-a search window of 512 words. A reference a 9T run off costs one more
-frame instead.
+An unchecked reference whose window has no wide best pair is the exception
+(below). The two windows do not overlap. In the first window a winner
+whose ``dev`` fails is treated as no winner rather than as a new
+reference. It is most often the 8T-9T pair beside a sync whose other run
+merged with a missed 2T crossing, and a reference on it would shift the
+next spacing by 9T. In the second window such a winner does become the
+reference, and a one-frame window follows. The two-frame span of a true
+sync can fail ``dev`` when the loop is still far off the rate, and
+dropping the reference there cost a search window of 512 words. A
+reference a 9T run off costs one more frame instead.
 
 The one-frame window keeps SYNC_MARGIN before frequency lock. The 9T-8T
 pair after a sync can outrank the sync by a few sixteenths and pass
@@ -754,9 +758,14 @@ event moves the loop by 1% to 5% the wrong way. A score block that passed
 on the slipping loop then set phase lock, and the flag stood over hundreds
 of slips until a strike or three missed syncs cleared it. Both ends of a
 spacing are syncs read at the same rate, so until a spacing has confirmed
-the reference pair, it must pass ``dev`` on the same span as the winner.
-A data pair fails by 10 to 20 eighths, and the winner, most often the
-sync, takes its place at the cost of one frame.
+the reference pair, it must pass ``dev`` on the same span as the winner. A
+data pair fails by 10 to 20 eighths, and the winner, most often the sync,
+takes its place at the cost of one frame. The tracking window a frame
+after a data pair often has no wide best pair at all, and the two-frame
+window would then cost a second frame before a new search, so an unchecked
+reference is dropped there at once. A true sync whose next sync is missed
+mostly still leaves a wide pair in the window, so its reference runs on to
+the two-frame window.
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -784,30 +793,22 @@ means that the loop slips, so phase lock clears and the growth of the span
 corrects the frequency. A second wide span that did not grow is a sync a
 run beside the reference, which is placed again without an event.
 
-Phase lock is reported only from the first sync that the reference is held
-on. A score block passes on a loop that still slips slowly, such as a loop
-left 0.1% to 1% off by a fine event taken on a pair beside the sync or on
-a cross-window candidate that is not the sync, or a loop whose phase sits
-at a bit edge. The syncs see such a loop only a frame later, and with the
-score alone every beat in between was passed as good. The span from the
-placed reference to the first confirmed sync in phase lock holds the
-slips of the whole frame since the fine event, so the flag waits for it.
-The cost is the time from the score block to that sync, up to a frame.
-
-The near check keeps that sync from being lost to the rules that guard a
-window before frequency lock. After the fine event the reference predicts
-the sync to a few eighths, and the 8T-9T and 9T-8T pairs beside it lie a
-run away, outside the dead zone. A tie, a lead below SYNC_MARGIN, a run
-outside the narrow band or a marked ``bnext`` therefore does not stop a
-pair near the expected point that also has the highest rank of the window.
-The rank test keeps a pair near the point from standing in for a
-higher-ranked sync elsewhere in the window, as when the reference sits a
-run beside the syncs. The total may read up to twice TOTAL_TOL long,
-because a sync read long would otherwise cost the frame, while the pairs
-that could lie near the point (the 8T-9T pair, an 8T-8T pair, a pair with
-a merged run) read short. After a strike the reference has run on past a
-wide span, and a pair at the run-on point says nothing of the lock, so
-the check waits for ``strike = 0``.
+The first confirmed sync in phase lock holds the reference and starts the
+count of good syncs that moves the gears, and a lost one costs a frame at
+the acquisition gains. The near check keeps that sync from being lost to
+the rules that guard a window before frequency lock. After the fine event
+the reference predicts the sync to a few eighths, and the 8T-9T and 9T-8T
+pairs beside it lie a run away, outside the dead zone. A tie, a lead below
+SYNC_MARGIN, a run outside the narrow band or a marked ``bnext`` therefore
+does not stop a pair near the expected point that also has the highest
+rank of the window. The rank test keeps a pair near the point from
+standing in for a higher-ranked sync elsewhere in the window, as when the
+reference sits a run beside the syncs. The total may read up to twice
+TOTAL_TOL long, because a sync read long would otherwise cost the frame,
+while the pairs that could lie near the point (the 8T-9T pair, an 8T-8T
+pair, a pair with a merged run) read short. After a strike the reference
+has run on past a wide span, and a pair at the run-on point says nothing
+of the lock, so the check waits for ``strike = 0``.
 
 A fine event takes the growth of the span per frame, not the span itself.
 In phase lock the reference runs on past missed syncs, past syncs outside
@@ -863,6 +864,10 @@ summed over blocks of ``B = 2^L`` words, where ``L = clampw(SCORE_LOG2, 7,
      - -1024 to 1024
      - 0
      - score of the current block
+   * - ``berr``
+     - -4096 to 4096
+     - 0
+     - sum of ``E(n)`` over the current block
    * - ``bdef``
      - 0, 1
      - 0
@@ -870,26 +875,32 @@ summed over blocks of ``B = 2^L`` words, where ``L = clampw(SCORE_LOG2, 7,
    * - ``passes``, ``fails``
      - 0 to 15
      - 0
-     - blocks in a row at least SCORE_MIN and below zero
+     - blocks in a row that passed, and blocks in a row below zero
 
 For each word *n*, with ``F`` being ``flock`` before the word:
 
-1. ``bsum = bsum + S(n)``, ``bdef = bdef OR def(n)``.
+1. ``bsum = bsum + S(n)``, ``berr = berr + E(n)``, ``bdef = bdef OR
+   def(n)``.
 2. If ``bword < B - 1``: ``bword = bword + 1``. Nothing else changes.
 3. Otherwise the block ends. If ``bdef = 0``:
 
-   - ``passes = min(passes + 1, 15)`` if ``bsum >= max(SCORE_MIN, 1)``,
-     else ``passes = 0``.
+   - The block *passes* when ``bsum >= max(SCORE_MIN, 1)``, ``|berr| <=
+     48`` and ``miss = 0``. ``passes = min(passes + 1, 15)`` if it
+     passes, else ``passes = 0``.
    - ``fails = min(fails + 1, 15)`` if ``bsum < 0``, else ``fails = 0``.
    - If ``fails >= max(UNLOCK_BLOCKS, 1)`` then ``plock = 0``. Otherwise,
      if ``F = 1`` and ``passes >= max(LOCK_COUNT, 1)``, then ``plock =
      1``.
 
-   In both cases ``bword = 0``, ``bsum = 0`` and ``bdef = 0``.
+   In both cases ``bword = 0``, ``bsum = 0``, ``berr = 0`` and ``bdef =
+   0``.
 
-A restart (step 4 of the sync timing) sets ``bword``, ``bsum``, ``bdef``,
-``passes`` and ``fails`` to 0, so the next block starts with the next word.
-Blocks otherwise follow each other from word 0 of the run.
+``E(n)`` is the word error of section "Phase detector", before any clip of
+the loop filter, and ``miss`` is the value that the sync timing left after
+the word before. A restart (step 4 of the sync timing) sets ``bword``,
+``bsum``, ``berr``, ``bdef``, ``passes`` and ``fails`` to 0, so the next
+block starts with the next word. Blocks otherwise follow each other from
+word 0 of the run.
 
 In lock at 20 dB a crossing scores about +0.35 on average, and a block of
 128 words sums to about 55 with a standard deviation near 9. A loop that
@@ -902,9 +913,22 @@ syncs). Because a fine event restarts the block, ``plock`` waits for one
 whole block of the corrected loop, 512 bits at the reset values. Clearing
 takes a sum below zero, a sustained error of more than about a quarter of a
 bit, rather than one below SCORE_MIN, so a lock with a residual edge offset
-or at a lower SNR is not dropped. A block that passes sets ``plock`` only.
-The reported phase lock waits for the sync that holds the reference
-(section "Sync timing").
+or at a lower SNR is not dropped.
+
+A block passes only on a settled loop. Under the acquisition gains the
+mean word error holds the frequency that the integrator has not yet taken
+up, 32 codes per eighth at the reset value of KP_ACQ in variant S, so a
+block sum of 48 over 128 words is about 12 codes. A loop left 0.1% to 0.2%
+off by a fine event taken on a pair beside the sync sums to 100 or more.
+Its score can still pass, because such a loop spends most of its time near
+the lock point, and it slips slowly while the span of its syncs stays
+inside the dead zone. In lock, ``berr`` at the block that sets phase lock
+has a standard deviation of 23 to 30 in variant S and 26 to 42 in variant
+A (``make lock-sweep``, random-start sets), so a settled loop sometimes
+waits one more block. The limit of 48 is fixed. It is not a register field
+and does not scale with SCORE_LOG2. After a missed sync a block passes
+only once a later sync has been confirmed, so a loop whose syncs fail
+after a false fine event cannot lock.
 
 Order within a word
 ~~~~~~~~~~~~~~~~~~~
@@ -1003,12 +1027,12 @@ and a largest run of 3.7% and 6.4%, against 2.7% and 3.1% with the reset
 gains and 1.5% and 2.0% with the fraction dropped.
 
 The figures of both choices are below. They were taken on earlier lock
-rules, before phase lock waited for the held sync, so their lock counts
-are not the present results (section "Closed-loop results"). The model lock runs are
-``lock_study`` with CTRL.ENABLE at edges 26, 31, 36, 41 and 46 (200 runs per
-rate). The model timing error is ``lock_run`` with 64,000 bits and
-``tail_words`` = 8,000 on channel seeds 100 · *s* + *i*, *i* = 0 to 3, at
-+4% and -4% (eight runs per rate, the last 32,000 samples).
+rules, so their lock counts are not the present results (section
+"Closed-loop results"). The model lock runs are ``lock_study`` with
+CTRL.ENABLE at edges 26, 31, 36, 41 and 46 (200 runs per rate). The model
+timing error is ``lock_run`` with 64,000 bits and ``tail_words`` = 8,000
+on channel seeds 100 · *s* + *i*, *i* = 0 to 3, at +4% and -4% (eight runs
+per rate, the last 32,000 samples).
 
 .. list-table::
    :header-rows: 1
@@ -1146,13 +1170,13 @@ variant A.
 The clip caps the proportional step at 64 codes at the reset gains, so a
 loop that passes the score while it still slips slowly (a frequency error
 of about 0.5%, as a fine event one run off leaves) cannot pull in under
-it. Such a loop is caught at the sync after the score block, before phase
-lock is reported. The clip starts at ``plock`` and not at frequency lock.
-A clip from frequency lock (±4 or ±5 before ``plock``) was measured on
-the rules before phase lock waited for the held sync. It moved the lock
-bit by more than 100 bits in 72 of 960 model runs and made channel seed
-405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits under set
-flags.
+it. The word errors of such a loop sum far past the limit of the phase
+score, so its blocks do not pass and the clip waits until the loop has
+pulled in. The clip starts at ``plock`` and not at frequency lock. A clip
+from frequency lock (±4 or ±5 before ``plock``) was measured on earlier
+lock rules. It moved the lock bit by more than 100 bits in 72 of 960 model
+runs and made channel seed 405 of ``lock_1200`` (+4%, enable at edge 29)
+slip 12 bits under set flags.
 
 The tracking gains set the steady-state timing error. In lock at 20 dB the
 word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
@@ -1275,7 +1299,7 @@ LOCK_TIME (static):
    * - [3:0]
      - LOCK_COUNT
      - 1
-     - score blocks in a row at least SCORE_MIN that set phase lock
+     - passing score blocks in a row that set phase lock
    * - [7:4]
      - UNLOCK_COUNT
      - 3
@@ -1366,13 +1390,19 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   bit 0 is missed. The first search window ends near bit 2,100 and takes
   the sync near bit 1,932 as the reference. The tracking window around
   the sync near bit 3,864 closes some 150 bits after it and gives the fine
-  event and frequency lock, the block that starts there passes 512 bits
-  later, and the sync near bit 5,796 holds the reference, so phase lock is
-  reported near bit 5,950. The sync after the enable can lie up to a frame
-  later than this, so a run whose first sync comes late in the frame has
-  less than one frame to spare, and a missed sync or a first spacing with a
-  9T shift then makes it late. A first search window that holds two syncs
-  takes the later one as the reference, so it costs no frame.
+  event and frequency lock, and the score block that starts there passes
+  512 bits later, so phase lock is reported near bit 4,500, or a block
+  later when the first block after the fine event does not pass. From a
+  random start point the first sync after the enable can lie anywhere in
+  the first frame. Phase lock is then reported near bit 4,200 on the
+  median of the random-start sets of ``make lock-sweep``, and a run that
+  loses no frame reports it by about bit 4,700, or a block later, when its
+  first sync comes late in the frame. One lost frame, such as a missed
+  sync or a first spacing with a 9T shift, still leaves about a frame to
+  spare from a typical start and 800 to 1,300 bits from a late one, and a
+  second lost frame makes a late-starting run late. A first search window
+  that holds two syncs takes the later one as the reference, so it costs
+  no frame.
 - In phase lock the span of the three-crossing sync point against the
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),
@@ -1621,13 +1651,9 @@ slow on a nominal channel.
      - 0
      - 7,931
 
-Phase lock is reported from the first sync that holds the reference, two
-frames after the sync that becomes the first reference. The channels of
-the first three targets start with a sync at channel edge 0, so a run that
-loses no frame presents its first locked beat near bit 5,990, and one that
-loses a frame near bit 7,920. From a random start point a run that loses
-no frame locks by about bit 6,100, one lost frame adds 1,932 bits, and two
-lost frames make it late. The run of seed 1903 at +4% in
+The channels of the first three targets start with a sync at channel edge
+0, so their runs follow the lock timeline of section "Detector budget"
+with the first sync late in the frame. The run of seed 1903 at +4% in
 ``lock_after_blank`` presents its first locked beat at bit 9,855, ahead of
 its blank at bit 12,000, and the test bounds only the relock after the
 blank.
