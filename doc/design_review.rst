@@ -802,23 +802,39 @@ of them pass.
        reported and the loop slipped slowly under it (1.6 Gbit/s +4%,
        first sync wiped, start at 288,547,943 fs, enable at edge 44: 10
        bits between bits 15,890 and 29,133). Seed 111189 of R60 fails the
-       same way, and seed 8359 as variant A below. Variant A (1.55 Gbit/s
-       -4%, NCO_INIT 0x4211, start at 879,970,894 fs, enable at edge 57):
-       the reported lock rose with ``good = 1``, the integrator wandered
-       by about 9 codes under the acquisition gains, and the phase walked
-       to a bit edge and slipped a bit about 1,000 bits after the lock
-       rose. Phase lock fell 3,650 bits after the slip, at the second
-       failing score block.
+       same way. Variant A (1.55 Gbit/s -4%, NCO_INIT 0x4211, start at
+       879,970,894 fs, enable at edge 57): the reported lock rose with
+       ``good = 1``, the integrator wandered by about 9 codes under the
+       acquisition gains, and the phase walked to a bit edge and slipped a
+       bit about 1,000 bits after the lock rose. Phase lock fell 3,650
+       bits after the slip, at the second failing score block.
+       With the block error and ``miss`` conditions below, two causes were
+       left. In variant S seed 127144 of ``make lock-sweep`` (0.8 Gbit/s
+       -4%, first sync wiped, start bit 408, enable at edge 35), the phase
+       walked to a bit edge in the last words of a passing block and hung
+       there, where the mean word error is zero, and 2 bits slipped under
+       the reported lock. A loop left about 0.5% off by a fine event on a
+       pair beside the sync turns through every phase, so its word errors
+       average to zero, and its block score passes SCORE_MIN about once
+       in a few hundred blocks. One such block set phase lock over a
+       slipping loop in the model cases 8095, 516 and 8359 (S) and 111070
+       (A), and in runs 200391 and 220484 of a further draw of 1,950
+       model runs.
      - high
      - A score block passes only when, besides the score, the sum of its
-       word errors is within 48 (``|berr| <= 48``) and no sync has been
+       word errors is within 48 (``|berr| <= 48``), the score of its last
+       32 words is not negative (``btail >= 0``) and no sync has been
        missed since the last confirmed one (``miss = 0``). A block sum of
        48 is about 12 codes of frequency that the integrator has not yet
-       taken up, and a loop 0.1% to 0.2% off sums to 100 or more. On the
-       sets of ``make lock-sweep`` one run still slips under the reported
-       lock (S, first sync wiped, seed 127144, 2 bits).
-     - ``test-lock_slip_guard``, ``test-va_lock_slip_guard``, ``make
-       lock-sweep``
+       taken up, and a loop 0.1% to 0.2% off sums to 100 or more.
+       LOCK_COUNT resets to 2, so phase lock needs two passing blocks in a
+       row. No run of the sets of ``make lock-sweep`` slips under the
+       reported lock now, seed 127144 included, and neither do the named
+       model cases and the runs of the further draw.
+     - ``test-lock_slip_guard``, ``test-va_lock_slip_guard``,
+       ``test_block_sets_phase_lock_only_with_a_tail_score_not_negative``,
+       ``test_tail_is_the_last_32_words_of_the_block``,
+       ``cp_block_refused_by_tail``, ``make lock-sweep``
    * - R62
      - Both variants, random start points. Phase lock was reported from
        the first sync after the passing score block, about two frames
@@ -830,13 +846,13 @@ of them pass.
        random-start runs of variant S and 6 of 150 of variant A were
        late, and 75 and 45 of 150 with the first sync wiped out.
      - high
-     - The reported phase lock is ``plock``, set by a passing score block
-       with the word errors settled (R61), one block after the fine event
+     - The reported phase lock is ``plock``, set by passing score blocks
+       with the word errors settled (R61), two blocks after the fine event
        at the earliest. The held sync, the strike rule and the near check
        still place the reference and drive the gears and the clip. With
-       R63 the late runs of ``make lock-sweep`` are 4 of 300 and 1 of 150
-       (S and A, random start), 24 and 15 of 150 (first sync wiped), and
-       1 and 0 of 90 (extreme asymmetry).
+       R61 and R63 the late runs of ``make lock-sweep`` are 8 of 300 and 2
+       of 150 (S and A, random start), 38 and 23 of 150 (first sync
+       wiped), and 1 and 1 of 90 (extreme asymmetry).
      - ``test-lock_time_guard``, ``test-va_lock_time_guard``, ``make
        lock-sweep``
    * - R63

@@ -851,11 +851,12 @@ Lock state
 ----------
 
 STATUS.FREQ_LOCK and STATUS.PHASE_LOCK follow the lock detector of the
-timing recovery notes. PHASE_LOCK is set by a passing score block of the
-phase detector once frequency lock holds, and a block passes only with the
-last sync confirmed and the word errors of the block settled (section
-"Phase score" of those notes). It falls when the syncs show a slip, on
-failing score blocks and with FREQ_LOCK.
+timing recovery notes. PHASE_LOCK is set at the end of a score block of
+the phase detector when frequency lock holds and LOCK_COUNT blocks in a
+row have passed. A block passes only with the last sync confirmed, the
+word errors of the block settled and the score of its last words not
+negative (section "Phase score" of those notes). It falls when the syncs
+show a slip, on failing score blocks and with FREQ_LOCK.
 
 LOCK_WORDS clears when a run starts and takes the value of WORD_COUNT in
 the first cycle of the run in which PHASE_LOCK reads high, so it gives the

@@ -203,17 +203,23 @@ Every run starts the design's registers from random values
        has the extreme asymmetry of the channel notes, each at 0.8, 1.2 or
        1.6 Gbit/s from -4% or +4%, drawn from the test seed.
    * - ``lock_slip_guard``
-     - The checks of ``lock_slip_random`` on a planned run of the model
+     - The checks of ``lock_slip_random`` on two planned runs of the model
        lock sweep and six random runs. Slips are counted at every sampling
-       instant while PHASE_LOCK is set (``slips``) and lock time from
-       channel edge 0 (``lock-time``). The planned run is channel seed
+       instant while PHASE_LOCK is set, and also at a sample whose beat
+       carries no NOLOCK (``slips``). Lock time is counted from channel
+       edge 0 (``lock-time``). The planned runs are channel seed
        111189 at 0.8 Gbit/s +4% from bit 1,574 with CTRL.ENABLE at edge
        44, which slipped 5 bits under PHASE_LOCK in the model when a score
-       block could pass without settled word errors. The test checks that
-       CTRL.ENABLE rises at the planned edge. Two random runs are on a
-       plain channel, two have the first sync after word 0 wiped out as in
-       ``va_lock_slip_wiped`` and two the extreme asymmetry, each at 0.8,
-       1.2 or 1.6 Gbit/s from -4% or +4%, drawn from the test seed.
+       block could pass without settled word errors, and seed 220067 at
+       1.2 Gbit/s -4% from bit 574 at edge 39, which slipped under
+       PHASE_LOCK in the model when a single passing block could set phase
+       lock. On the present rules seed 220067 slips no bit in the model
+       and sets both flags for good at bit 9,461, past the lock bound. The
+       test checks that CTRL.ENABLE rises at the planned edge. Two random
+       runs are on a plain channel, two have the first sync after word 0
+       wiped out as in ``va_lock_slip_wiped`` and two the extreme
+       asymmetry, each at 0.8, 1.2 or 1.6 Gbit/s from -4% or +4%, drawn
+       from the test seed.
    * - ``lock_time_guard``
      - The checks of ``lock_slip_guard`` on five planned runs of the model
        lock sweep and three random runs (one plain, one with the first
@@ -224,7 +230,7 @@ Every run starts the design's registers from random values
        from bit 729 at edge 49, each with the first sync wiped out, and
        111097 at 1.2 Gbit/s -4% from bit 1,491 at edge 27. In the model
        they locked at bits 9,753 to 13,729 when phase lock waited for the
-       sync after the score block, and at bits 4,542 to 6,829 on the
+       sync after the score block, and at bits 5,054 to 7,341 on the
        present rules.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
@@ -614,7 +620,7 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        313 at edge 30, and 132009 at 0.8 Gbit/s +4% from bit 1,661 at
        edge 32 with the extreme asymmetry. In the model they locked at
        bits 8,150 to 14,887 when phase lock waited for the sync after the
-       score block, and at bits 6,165 to 7,326 on the present rules. The
+       score block, and at bits 6,677 to 7,838 on the present rules. The
        random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and

@@ -483,11 +483,12 @@ DC and asymmetry loops, and measured no BER.
 
 The rules of section "Phase lock" come from runs of the bit-exact model in
 closed loop on the same channel, from the reset coefficients and levels
-with ADAPT at its reset value. Phase lock was then reported from the score
-block alone, up to a frame before the held sync that reports it now (timing
-notes), and these runs were not repeated. Each run started at a random point of the
-frame (``start_fs`` uniform over one frame) with CTRL.ENABLE at a random
-edge from 25 to 50. Variant S ran at 1.6 Gbit/s with DCO_INIT 15000 and
+with ADAPT at its reset value. Phase lock was then set by a single score
+block on its sum alone, without the settled word errors, the tail score
+and the second block that the timing notes now require, and these runs
+were not repeated. Each run started at a random point of the frame
+(``start_fs`` uniform over one frame) with CTRL.ENABLE at a random edge
+from 25 to 50. Variant S ran at 1.6 Gbit/s with DCO_INIT 15000 and
 variant A at 1.55 Gbit/s with NCO_INIT rounded as the testbench rounds it.
 The lock runs were 16,000 bits from ±4%. The relock runs were 40,000 bits
 at 0 ppm with a rate step of ±1% at bit 14,000, which makes the loop slip

@@ -9,9 +9,10 @@ of the four sample pairs of a word, and a PI loop filter turns both into
 the DCO word. A lock detector reports frequency and phase lock, switches
 the loop from acquisition to tracking gains and drops back to acquisition
 when lock is lost. Frequency lock comes from the sync spacing. Phase lock
-is set when a score of the phase detector over a block of words passes
-with the word errors of the block settled and the last sync confirmed, and
-the syncs then watch for slips. The structure follows the FD, PD, loop
+is set when a score of the phase detector passes over LOCK_COUNT blocks of
+words in a row. A block passes only with its word errors settled, the
+score of its last words not negative and the last sync confirmed. The
+syncs then watch for slips. The structure follows the FD, PD, loop
 filter and DCO of the parallel data PLL in "Parallel Data Extraction
 Architecture for High-speed Playback of High-density Optical Disc" (Choi),
 section 2.
@@ -868,6 +869,11 @@ summed over blocks of ``B = 2^L`` words, where ``L = clampw(SCORE_LOG2, 7,
      - -4096 to 4096
      - 0
      - sum of ``E(n)`` over the current block
+   * - ``btail``
+     - -128 to 128
+     - 0
+     - sum of ``S(n)`` over the words of the current block with ``bword
+       >= B - 32``
    * - ``bdef``
      - 0, 1
      - 0
@@ -880,27 +886,27 @@ summed over blocks of ``B = 2^L`` words, where ``L = clampw(SCORE_LOG2, 7,
 For each word *n*, with ``F`` being ``flock`` before the word:
 
 1. ``bsum = bsum + S(n)``, ``berr = berr + E(n)``, ``bdef = bdef OR
-   def(n)``.
+   def(n)``, and ``btail = btail + S(n)`` if ``bword >= B - 32``.
 2. If ``bword < B - 1``: ``bword = bword + 1``. Nothing else changes.
 3. Otherwise the block ends. If ``bdef = 0``:
 
    - The block *passes* when ``bsum >= max(SCORE_MIN, 1)``, ``|berr| <=
-     48`` and ``miss = 0``. ``passes = min(passes + 1, 15)`` if it
-     passes, else ``passes = 0``.
+     48``, ``btail >= 0`` and ``miss = 0``. ``passes = min(passes + 1,
+     15)`` if it passes, else ``passes = 0``.
    - ``fails = min(fails + 1, 15)`` if ``bsum < 0``, else ``fails = 0``.
    - If ``fails >= max(UNLOCK_BLOCKS, 1)`` then ``plock = 0``. Otherwise,
      if ``F = 1`` and ``passes >= max(LOCK_COUNT, 1)``, then ``plock =
      1``.
 
-   In both cases ``bword = 0``, ``bsum = 0``, ``berr = 0`` and ``bdef =
-   0``.
+   In both cases ``bword = 0``, ``bsum = 0``, ``berr = 0``, ``btail =
+   0`` and ``bdef = 0``.
 
 ``E(n)`` is the word error of section "Phase detector", before any clip of
 the loop filter, and ``miss`` is the value that the sync timing left after
 the word before. A restart (step 4 of the sync timing) sets ``bword``,
-``bsum``, ``berr``, ``bdef``, ``passes`` and ``fails`` to 0, so the next
-block starts with the next word. Blocks otherwise follow each other from
-word 0 of the run.
+``bsum``, ``berr``, ``btail``, ``bdef``, ``passes`` and ``fails`` to 0,
+so the next block starts with the next word. Blocks otherwise follow each
+other from word 0 of the run.
 
 In lock at 20 dB a crossing scores about +0.35 on average, and a block of
 128 words sums to about 55 with a standard deviation near 9. A loop that
@@ -909,11 +915,11 @@ longer near lock and sums to about 10. SCORE_MIN sits between the two. A
 block that holds a defect word neither sets nor clears phase lock, so a
 blank shows on STATUS.DEFECT but leaves PHASE_LOCK and NOLOCK as they were
 (PHASE_LOCK then falls only with frequency lock, after MISS_COUNT missed
-syncs). Because a fine event restarts the block, ``plock`` waits for one
-whole block of the corrected loop, 512 bits at the reset values. Clearing
-takes a sum below zero, a sustained error of more than about a quarter of a
-bit, rather than one below SCORE_MIN, so a lock with a residual edge offset
-or at a lower SNR is not dropped.
+syncs). Because a fine event restarts the block, ``plock`` waits for
+LOCK_COUNT whole blocks of the corrected loop, 1,024 bits at the reset
+values. Clearing takes a sum below zero, a sustained error of more than
+about a quarter of a bit, rather than one below SCORE_MIN, so a lock with
+a residual edge offset or at a lower SNR is not dropped.
 
 A block passes only on a settled loop. Under the acquisition gains the
 mean word error holds the frequency that the integrator has not yet taken
@@ -929,6 +935,20 @@ waits one more block. The limit of 48 is fixed. It is not a register field
 and does not scale with SCORE_LOG2. After a missed sync a block passes
 only once a later sync has been confirmed, so a loop whose syncs fail
 after a false fine event cannot lock.
+
+The last 32 words of a passing block must not score below zero. A phase
+that walks to a bit edge late in a block can still leave a passing block
+sum, and the loop then hangs near the edge, where the mean word error is
+zero, so ``berr`` stays small while bits slip under the reported lock.
+The 32 words are fixed and do not scale with SCORE_LOG2.
+
+LOCK_COUNT resets to 2. A loop left about 0.5% off by a fine event taken
+on a pair beside the sync turns through every phase, so its word errors
+average to zero and ``berr`` cannot see it. Its block score still passes
+SCORE_MIN about once in a few hundred blocks, so a single passing block
+can set phase lock over a slipping loop. With two blocks in a row no named
+model case of ``test-model-targets`` and no run of ``make lock-sweep``
+slips under the reported lock.
 
 Order within a word
 ~~~~~~~~~~~~~~~~~~~
@@ -1127,10 +1147,10 @@ effect from the next word. ``good`` is 0 whenever ``plock`` is 0:
      - ``KP_TRK``
      - ``KI_TRK``
 
-``plock`` comes a block after the fine event, when the integrator still
-holds several codes of the error that the spacing measurement leaves (its
-noise is near 5 codes at 1.6 GHz). The acquisition gains therefore stay on
-for two frames, until the second good sync in phase lock, while the
+``plock`` comes two blocks after the fine event at the reset value of
+LOCK_COUNT, when the integrator still holds several codes of the error
+that the spacing measurement leaves (its noise is near 5 codes at 1.6
+GHz). The acquisition gains therefore stay on for two frames, until the second good sync in phase lock, while the
 acquisition integrator pulls that error in with a time constant near one
 frame. The middle gear then runs at twice the tracking gains up to the
 sixth good sync, so the integrator takes the last codes before the narrow
@@ -1170,13 +1190,13 @@ variant A.
 The clip caps the proportional step at 64 codes at the reset gains, so a
 loop that passes the score while it still slips slowly (a frequency error
 of about 0.5%, as a fine event one run off leaves) cannot pull in under
-it. The word errors of such a loop sum far past the limit of the phase
-score, so its blocks do not pass and the clip waits until the loop has
-pulled in. The clip starts at ``plock`` and not at frequency lock. A clip
-from frequency lock (±4 or ±5 before ``plock``) was measured on earlier
-lock rules. It moved the lock bit by more than 100 bits in 72 of 960 model
-runs and made channel seed 405 of ``lock_1200`` (+4%, enable at edge 29)
-slip 12 bits under set flags.
+it. Such a loop seldom passes two score blocks in a row (section "Phase
+score"), so the clip waits until the loop has pulled in. The clip starts
+at ``plock`` and not at frequency lock. A clip from frequency lock (±4 or
+±5 before ``plock``) was measured on earlier lock rules. It moved the lock
+bit by more than 100 bits in 72 of 960 model runs and made channel seed
+405 of ``lock_1200`` (+4%, enable at edge 29) slip 12 bits under set
+flags.
 
 The tracking gains set the steady-state timing error. In lock at 20 dB the
 word error ``E`` of variant A, in the bit-exact model, has a slope near 4.6
@@ -1298,7 +1318,7 @@ LOCK_TIME (static):
      - Meaning
    * - [3:0]
      - LOCK_COUNT
-     - 1
+     - 2
      - passing score blocks in a row that set phase lock
    * - [7:4]
      - UNLOCK_COUNT
@@ -1390,19 +1410,18 @@ to keep the timing error below 3% of *T*, which sets the tracking gains.
   bit 0 is missed. The first search window ends near bit 2,100 and takes
   the sync near bit 1,932 as the reference. The tracking window around
   the sync near bit 3,864 closes some 150 bits after it and gives the fine
-  event and frequency lock, and the score block that starts there passes
-  512 bits later, so phase lock is reported near bit 4,500, or a block
-  later when the first block after the fine event does not pass. From a
-  random start point the first sync after the enable can lie anywhere in
-  the first frame. Phase lock is then reported near bit 4,200 on the
-  median of the random-start sets of ``make lock-sweep``, and a run that
-  loses no frame reports it by about bit 4,700, or a block later, when its
-  first sync comes late in the frame. One lost frame, such as a missed
-  sync or a first spacing with a 9T shift, still leaves about a frame to
-  spare from a typical start and 800 to 1,300 bits from a late one, and a
-  second lost frame makes a late-starting run late. A first search window
-  that holds two syncs takes the later one as the reference, so it costs
-  no frame.
+  event and frequency lock, and the two score blocks that start there
+  pass 1,024 bits later, so phase lock is reported near bit 5,000, or
+  later when one of them does not pass. From a random start point
+  the first sync after the enable can lie anywhere in the first frame.
+  Phase lock is then reported near bit 4,700 on the median of the
+  random-start sets of ``make lock-sweep``, and a run that loses no frame
+  reports it by about bit 5,200, or a block later, when its first sync
+  comes late in the frame. One lost frame, such as a missed sync or a
+  first spacing with a 9T shift, still leaves about 1,300 bits to spare
+  from a typical start and 300 to 850 bits from a late one, and a second
+  lost frame makes most runs late. A first search window that holds two
+  syncs takes the later one as the reference, so it costs no frame.
 - In phase lock the span of the three-crossing sync point against the
   moving reference has a standard deviation near 1.4 eighths. A span
   beyond PHASE_TOL = 4 came only from a 9T shift (about 2 in 100 syncs),
