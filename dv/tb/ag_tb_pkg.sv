@@ -19,5 +19,6 @@ package ag_tb_pkg;
   `include "ag_tests_va.svh"
   `include "ag_tests_cov.svh"
   `include "ag_tests_true_bits.svh"
+  `include "ag_tests_lock_guard.svh"
   `include "ag_tests_lock.svh"
 endpackage

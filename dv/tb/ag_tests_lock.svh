@@ -361,6 +361,8 @@ class ag_test_select_lock;
     ag_test_lock_slip_random slip_random;
     ag_test_va_lock_slip_wiped slip_wiped;
     ag_test_lock_guard guard;
+    ag_test_lock_slip_guard slip_guard;
+    ag_test_lock_time_guard time_guard;
     case (name)
       "lock_random_start": begin
         random_start = new(c, a, x, seed);
@@ -421,6 +423,22 @@ class ag_test_select_lock;
       "va_lock_guard": begin
         guard = new(c, a, x, seed, name, 1'b1);
         return guard;
+      end
+      "lock_slip_guard": begin
+        slip_guard = new(c, a, x, seed);
+        return slip_guard;
+      end
+      "va_lock_slip_guard": begin
+        slip_guard = new(c, a, x, seed, name, 1'b1);
+        return slip_guard;
+      end
+      "lock_time_guard": begin
+        time_guard = new(c, a, x, seed);
+        return time_guard;
+      end
+      "va_lock_time_guard": begin
+        time_guard = new(c, a, x, seed, name, 1'b1);
+        return time_guard;
       end
       default: return null;
     endcase

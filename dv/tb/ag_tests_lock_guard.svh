@@ -1,0 +1,92 @@
+// GUARDED LOCK RUNS
+// Planned runs of the model lock sweep, then random runs on a plain
+// channel, with the first sync after word 0 wiped out and with the extreme
+// asymmetry of the channel notes. Every run checks slips under PHASE_LOCK
+// and lock time under their own check names.
+virtual class ag_test_guarded_lock extends ag_test_true_bits;
+  int random_plain;
+  int random_wiped;
+  int random_asym;
+
+  function new(string test_name, virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x,
+               int unsigned s, bit variant_a);
+    super.new(test_name, c, a, x, s, variant_a);
+    check_lock   = 1'b1;
+    random_plain = 1;
+    random_wiped = 1;
+    random_asym  = 1;
+  endfunction
+
+  pure virtual task run_planned_set();
+
+  virtual task body();
+    int index;
+    if (!on_variant()) return;
+    env.time_limit_fs = 64'd2_000_000_000_000;
+    run_planned_set();
+    index = 0;
+    repeat (random_plain) run_random(index++, 1'b0, 1'b0);
+    repeat (random_wiped) run_random(index++, 1'b1, 1'b0);
+    repeat (random_asym) run_random(index++, 1'b0, 1'b1);
+    summary();
+  endtask
+
+  task automatic run_random(int index, bit wipe, bit asym);
+    int rate_index;
+    int rate_mbps;
+    int offset_ppm;
+    rate_index = draw.below(3);
+    case (rate_index)
+      0: rate_mbps = 800;
+      1: rate_mbps = 1200;
+      default: rate_mbps = want_variant_a ? TopRateMbps : 1600;
+    endcase
+    offset_ppm = draw.chance(500) ? 40000 : -40000;
+    run_case(seed * 100 + index, rate_mbps, offset_ppm, wipe, asym);
+  endtask
+endclass
+
+// NO SLIP UNDER PHASE_LOCK
+// Sweep runs in which bits slipped while PHASE_LOCK was set, when a block
+// score and a sync inside the dead zone were enough to raise it.
+class ag_test_lock_slip_guard extends ag_test_guarded_lock;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "lock_slip_guard", bit variant_a = 1'b0);
+    super.new(test_name, c, a, x, s, variant_a);
+    random_plain = 2;
+    random_wiped = 2;
+    random_asym  = 2;
+  endfunction
+
+  virtual task run_planned_set();
+    if (!want_variant_a) run_planned(111189, 800, 40000, 1574, 0, 44, 1'b0, 1'b0);
+  endtask
+endclass
+
+// BOTH FLAGS WITHIN 8,000 BITS
+// Sweep runs that locked late when phase lock waited for the held sync
+// after the score block, most of them with the first sync after the
+// enable wiped out.
+class ag_test_lock_time_guard extends ag_test_guarded_lock;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "lock_time_guard", bit variant_a = 1'b0);
+    super.new(test_name, c, a, x, s, variant_a);
+  endfunction
+
+  virtual task run_planned_set();
+    if (want_variant_a) begin
+      run_planned(127066, 800, -40000, 59, 0, 26, 1'b1, 1'b0);
+      run_planned(127115, 1200, -40000, 722, 0, 31, 1'b1, 1'b0);
+      run_planned(127134, 1550, -40000, 1878, 0, 31, 1'b1, 1'b0);
+      run_planned(127027, 800, 40000, 200, 0, 26, 1'b1, 1'b0);
+      run_planned(111092, 1550, -40000, 313, 0, 30, 1'b0, 1'b0);
+      run_planned(132009, 800, 40000, 1661, 0, 32, 1'b0, 1'b1);
+    end else begin
+      run_planned(127066, 800, -40000, 59, 0, 26, 1'b1, 1'b0);
+      run_planned(127112, 1200, 40000, 686, 0, 39, 1'b1, 1'b0);
+      run_planned(127134, 1600, -40000, 1878, 0, 31, 1'b1, 1'b0);
+      run_planned(127123, 800, 40000, 729, 0, 49, 1'b1, 1'b0);
+      run_planned(111097, 1200, -40000, 1491, 0, 27, 1'b0, 1'b0);
+    end
+  endtask
+endclass
