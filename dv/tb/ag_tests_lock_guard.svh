@@ -48,7 +48,8 @@ endclass
 
 // NO SLIP UNDER PHASE_LOCK
 // Sweep runs in which bits slipped while PHASE_LOCK was set, when a block
-// score and a sync inside the dead zone were enough to raise it.
+// score and a sync inside the dead zone were enough to raise it. No
+// variant A run slipped so, and variant A takes random runs alone.
 class ag_test_lock_slip_guard extends ag_test_guarded_lock;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
                string test_name = "lock_slip_guard", bit variant_a = 1'b0);
@@ -59,7 +60,9 @@ class ag_test_lock_slip_guard extends ag_test_guarded_lock;
   endfunction
 
   virtual task run_planned_set();
-    if (!want_variant_a) run_planned(111189, 800, 40000, 1574, 0, 44, 1'b0, 1'b0);
+    if (want_variant_a) return;
+    run_planned(111189, 800, 40000, 1574, 0, 44, 1'b0, 1'b0);
+    run_planned(220067, 1200, -40000, 574, 0, 39, 1'b0, 1'b0);
   endtask
 endclass
 
