@@ -12,6 +12,7 @@ virtual class ag_test_guarded_lock extends ag_test_true_bits;
                int unsigned s, bit variant_a);
     super.new(test_name, c, a, x, s, variant_a);
     check_lock   = 1'b1;
+    beat_slips   = 1'b1;
     random_plain = 1;
     random_wiped = 1;
     random_asym  = 1;

@@ -32,6 +32,7 @@ class ag_test_true_bits extends ag_test;
   bit want_variant_a;
   bit check_delay;  // D = 3 on every beat after lock and settle
   bit check_lock;  // lock time, slips and the bits of locked beats
+  bit beat_slips;  // also count the samples carried by beats without NOLOCK
   bit exact_enable;  // ENABLE must be performed at the planned edge
   ag_rng draw;
   longint enable_lead;  // edges from the start of the ENABLE write to its edge
@@ -440,7 +441,10 @@ class ag_test_true_bits extends ag_test;
 
   // SLIPS WHILE PHASE_LOCK IS SET
   // A sample counts when PHASE_LOCK, as the presented beats show it, is set
-  // at its instant and at the instant of the sample before.
+  // at its instant and at the instant of the sample before. A beat leaves
+  // the device well after its samples were taken, so with beat_slips a
+  // sample also counts when the beat that carries it has NOLOCK clear,
+  // which finds a slip in the words that raise the flag.
   function void count_slips();
     ag_scoreboard board;
     int change;
@@ -448,7 +452,11 @@ class ag_test_true_bits extends ag_test;
     bit phase_lock;
     bit locked;
     bit previous_locked;
+    bit beat_clear[longint];
+    longint word;
     board = env.scoreboard;
+    if (beat_slips)
+      foreach (board.trace_word[i]) beat_clear[board.trace_word[i]] = !board.trace_nolock[i];
     watched = 0;
     slips = 0;
     first_slip_bit = -1;
@@ -463,7 +471,9 @@ class ag_test_true_bits extends ag_test;
         phase_lock = board.trace_locked[change];
         change++;
       end
-      locked = phase_lock && sample_bit[k] >= 0;
+      word   = (k + Delay) / 4;
+      locked = phase_lock || (beat_clear.exists(word) && beat_clear[word]);
+      locked &= sample_bit[k] >= 0;
       if (k > 0 && locked && previous_locked) begin
         watched++;
         error_sum += sample_error[k];
