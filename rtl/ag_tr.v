@@ -239,7 +239,6 @@ module ag_tr (
   wire        [ DIST_W-1:0] tr_later_dist;
   wire        [TOTAL_W-1:0] tr_later_total;
   wire        [TOTAL_W-1:0] tr_best;
-  wire                      tr_best_wide;
   wire        [ DIST_W-1:0] tr_dist_aged;
   wire        [ DIST_W-1:0] tr_rdist_aged;
   wire        [ DIST_W-1:0] tr_dist_kept;
@@ -282,7 +281,6 @@ module ag_tr (
       .tr_later_dist       (tr_later_dist),
       .tr_later_total      (tr_later_total),
       .tr_best             (tr_best),
-      .tr_best_wide        (tr_best_wide),
       .tr_dist_aged        (tr_dist_aged),
       .tr_rdist_aged       (tr_rdist_aged),
       .tr_dist_kept        (tr_dist_kept),
@@ -324,7 +322,6 @@ module ag_tr (
       .tr_later_dist      (tr_later_dist),
       .tr_later_total     (tr_later_total),
       .tr_best            (tr_best),
-      .tr_best_wide       (tr_best_wide),
       .tr_dist_aged       (tr_dist_aged),
       .tr_rdist_aged      (tr_rdist_aged),
       .tr_dist_kept       (tr_dist_kept),

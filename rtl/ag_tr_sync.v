@@ -20,7 +20,6 @@ module ag_tr_sync (
     tr_later_dist,
     tr_later_total,
     tr_best,
-    tr_best_wide,
     tr_dist_aged,
     tr_rdist_aged,
     tr_dist_kept,
@@ -105,7 +104,6 @@ module ag_tr_sync (
   input wire [DIST_W-1:0] tr_later_dist;
   input wire [TOTAL_W-1:0] tr_later_total;
   input wire [TOTAL_W-1:0] tr_best;
-  input wire tr_best_wide;
   input wire [DIST_W-1:0] tr_dist_aged;
   input wire [DIST_W-1:0] tr_rdist_aged;
   input wire [DIST_W-1:0] tr_dist_kept;
@@ -503,10 +501,6 @@ module ag_tr_sync (
         // A frame without a sync in held phase lock still moves the gear on,
         // since the acquisition gains slip the loop at 0.8 Gbit/s.
         if (tr_plock_block && tr_held_q) tr_good_next = tr_good_inc;
-      end else if (!tr_second_q && tr_unchecked_q && !tr_best_wide) begin
-        // Without a wide pair a frame on, the reference was most likely a
-        // data pair, and a new search window is quicker than the second frame.
-        tr_refok_next = 1'b0;
       end else if (!tr_second_q) begin
         tr_time_next      = tr_time_on;
         tr_second_next    = 1'b1;

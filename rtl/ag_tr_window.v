@@ -32,7 +32,6 @@ module ag_tr_window (
     tr_later_dist,
     tr_later_total,
     tr_best,
-    tr_best_wide,
     tr_dist_aged,
     tr_rdist_aged,
     tr_dist_kept,
@@ -103,7 +102,6 @@ module ag_tr_window (
   output wire [DIST_W-1:0] tr_later_dist;
   output wire [TOTAL_W-1:0] tr_later_total;
   output wire [TOTAL_W-1:0] tr_best;
-  output wire tr_best_wide;
   output wire [DIST_W-1:0] tr_dist_aged;
   output wire [DIST_W-1:0] tr_rdist_aged;
   output wire [DIST_W-1:0] tr_dist_kept;
@@ -163,7 +161,6 @@ module ag_tr_window (
 
   assign tr_sync_time = tr_time;
   assign tr_best = tr_best_q;
-  assign tr_best_wide = tr_bwide_q;
   assign tr_dist_aged = tr_baged_q;
   assign tr_rdist_aged = tr_raged_q;
   assign tr_dist_kept = tr_bkept_q;

@@ -453,10 +453,6 @@ class TimingLoop:
             self.frames = min(self.frames + 1, FRAMES_MAX)
             if plock_now and self.held:
                 self._frame_in_lock()
-        elif not self.second and unchecked and not window.wide:
-            # Without a wide pair a frame after it, an unchecked reference
-            # was most likely a data pair, and a new search is quicker.
-            self.refok = 0
         elif not self.second:
             self.tsync = t - FRAME
             self.second = 1

@@ -663,28 +663,18 @@ module ag_tr_chk #(
       tr_bwide
       |=> tr_refok && !tr_second);
 
-  // A one-frame window before frequency lock without a sync drops an
-  // unchecked reference when its best pair is not wide, and otherwise runs
-  // on to the two-frame window.
+  // A one-frame window before frequency lock without a sync runs on to the
+  // two-frame window.
   logic one_frame_miss;
-  logic unchecked_drop;
 
   assign one_frame_miss = sync_word && tr_track_close && !tr_winner_fits && !tr_freq_lock &&
       !tr_second;
-  assign unchecked_drop = one_frame_miss && tr_unchecked && !tr_bwide;
-
-  ap_unchecked_reference_dropped :
-  assert property (@(posedge clk) disable iff (!active)
-      unchecked_drop |=> !tr_refok && !tr_second && !tr_unchecked && tr_swords == 0 && tr_best == 0);
 
   ap_one_frame_miss_runs_on :
   assert property (@(posedge clk) disable iff (!active)
-      one_frame_miss && !unchecked_drop |=> tr_refok && tr_second && tr_unchecked == $past(
+      one_frame_miss |=> tr_refok && tr_second && tr_unchecked == $past(
       tr_unchecked
   ));
-
-  cp_unchecked_reference_dropped :
-  cover property (@(posedge clk) disable iff (!active) unchecked_drop);
 
   // Only the two-frame window before frequency lock confirms without the margin.
   ap_confirm_needs_winner :

@@ -526,30 +526,12 @@ def _one_frame_close(model, unchecked, runs=(), runner=None):
 
 
 @pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
-@pytest.mark.parametrize("runs, window", [((), (0, 0, 0)), (((62, 62),), (124, 0, 0)),
-                                          (((58, 70), (63, 64)), (127, 0, 1))],
-                         ids=["empty", "narrow", "wide_runner_up"])
-def test_unchecked_reference_without_a_wide_best_is_dropped(model, runs, window):
-    # In the last window a pair of 127 (rank 253) leads a wide pair of 128
-    # (rank 244), and only the best counts
-    loop, _, before = _one_frame_close(model, 1, runs)
-    assert before == window
-    assert (loop.refok, loop.second, loop.unchecked, loop.swords, loop.window.best) == (0, 0, 0, 0, 0)
-
-    # The next word starts a search window, which closes 512 words later
-    _word(loop, _runs(72, 72, 500))
-    assert (loop.refok, loop.swords, loop.window.best) == (0, 1, 144)
-    _advance(loop, 511)
-    assert (loop.refok, loop.swords) == (0, 512)
-    _advance(loop, 1)
-    assert loop.refok == 1 and loop.accepted == (144, 500 + 32 * 512)
-    assert loop.tsync == 500 + 32 * 512 - 15456
-
-
-@pytest.mark.parametrize("model", [TimingLoop, NcoLoop])
 @pytest.mark.parametrize("unchecked, runs, runner", [
     (0, (), None),  # a reference that a spacing has confirmed
     (0, ((62, 62),), None),
+    (1, (), None),  # an empty window after a search window reference
+    (1, ((62, 62),), None),  # no wide pair
+    (1, ((58, 70), (63, 64)), None),  # a wide runner-up behind a best that is not wide
     (1, ((64, 64),), None),  # a wide data pair, failing dev
     (1, ((72, 72),), (70, 70)),  # a sync within the margin of a wide runner-up
 ])
