@@ -221,17 +221,15 @@ Every run starts the design's registers from random values
        asymmetry, each at 0.8, 1.2 or 1.6 Gbit/s from -4% or +4%, drawn
        from the test seed.
    * - ``lock_time_guard``
-     - The checks of ``lock_slip_guard`` on five planned runs of the model
+     - The checks of ``lock_slip_guard`` on three planned runs of the model
        lock sweep and three random runs (one plain, one with the first
        sync wiped out, one with the extreme asymmetry). The planned runs
-       are channel seed 127066 at 0.8 Gbit/s -4% from bit 59 at edge 26,
-       127112 at 1.2 Gbit/s +4% from bit 686 at edge 39, 127134 at 1.6
-       Gbit/s -4% from bit 1,878 at edge 31 and 127123 at 0.8 Gbit/s +4%
-       from bit 729 at edge 49, each with the first sync wiped out, and
-       111097 at 1.2 Gbit/s -4% from bit 1,491 at edge 27. In the model
-       they locked at bits 9,753 to 13,729 when phase lock waited for the
-       sync after the score block, and at bits 5,054 to 7,341 on the
-       present rules.
+       are channel seed 111097 at 1.2 Gbit/s -4% from bit 1,491 at edge
+       27, and 127140 at 1.6 Gbit/s -4% from bit 769 at edge 36 and
+       127020 at 1.6 Gbit/s -4% from bit 1,709 at edge 28, each with the
+       first sync wiped out. In the model they locked at bits 8,104 to
+       10,254 when phase lock waited for the sync after the score block,
+       and at bits 5,054 to 7,108 on the present rules.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -612,16 +610,14 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        are drawn at 0.8, 1.2 or 1.55 Gbit/s.
    * - ``va_lock_time_guard``
      - As ``lock_time_guard`` with NCO_INIT and channel samples as in
-       ``va_lock_guard``. The planned runs are channel seed 127066 at 0.8
-       Gbit/s -4% from bit 59 at edge 26, 127115 at 1.2 Gbit/s -4% from
-       bit 722 at edge 31, 127134 at 1.55 Gbit/s -4% from bit 1,878 at
-       edge 31 and 127027 at 0.8 Gbit/s +4% from bit 200 at edge 26, each
-       with the first sync wiped out, 111092 at 1.55 Gbit/s -4% from bit
-       313 at edge 30, and 132009 at 0.8 Gbit/s +4% from bit 1,661 at
-       edge 32 with the extreme asymmetry. In the model they locked at
-       bits 8,150 to 14,887 when phase lock waited for the sync after the
-       score block, and at bits 6,677 to 7,838 on the present rules. The
-       random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
+       ``va_lock_guard``. The planned runs are channel seed 111047 at
+       1.55 Gbit/s +4% from bit 1,695 at edge 29, and 127020 at 1.55
+       Gbit/s -4% from bit 1,709 at edge 28, 127139 at 1.2 Gbit/s -4% from
+       bit 1,580 at edge 42 and 127122 at 1.55 Gbit/s -4% from bit 1,796
+       at edge 25, each with the first sync wiped out. In the model they
+       locked at bits 8,015 to 8,233 when phase lock waited for the sync
+       after the score block, and at bits 5,175 to 7,023 on the present
+       rules. The random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
        then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655

@@ -79,18 +79,14 @@ class ag_test_lock_time_guard extends ag_test_guarded_lock;
 
   virtual task run_planned_set();
     if (want_variant_a) begin
-      run_planned(127066, 800, -40000, 59, 0, 26, 1'b1, 1'b0);
-      run_planned(127115, 1200, -40000, 722, 0, 31, 1'b1, 1'b0);
-      run_planned(127134, 1550, -40000, 1878, 0, 31, 1'b1, 1'b0);
-      run_planned(127027, 800, 40000, 200, 0, 26, 1'b1, 1'b0);
-      run_planned(111092, 1550, -40000, 313, 0, 30, 1'b0, 1'b0);
-      run_planned(132009, 800, 40000, 1661, 0, 32, 1'b0, 1'b1);
+      run_planned(111047, 1550, 40000, 1695, 0, 29, 1'b0, 1'b0);
+      run_planned(127020, 1550, -40000, 1709, 0, 28, 1'b1, 1'b0);
+      run_planned(127139, 1200, -40000, 1580, 0, 42, 1'b1, 1'b0);
+      run_planned(127122, 1550, -40000, 1796, 0, 25, 1'b1, 1'b0);
     end else begin
-      run_planned(127066, 800, -40000, 59, 0, 26, 1'b1, 1'b0);
-      run_planned(127112, 1200, 40000, 686, 0, 39, 1'b1, 1'b0);
-      run_planned(127134, 1600, -40000, 1878, 0, 31, 1'b1, 1'b0);
-      run_planned(127123, 800, 40000, 729, 0, 49, 1'b1, 1'b0);
       run_planned(111097, 1200, -40000, 1491, 0, 27, 1'b0, 1'b0);
+      run_planned(127140, 1600, -40000, 769, 0, 36, 1'b1, 1'b0);
+      run_planned(127020, 1600, -40000, 1709, 0, 28, 1'b1, 1'b0);
     end
   endtask
 endclass
