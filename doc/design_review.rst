@@ -20,10 +20,11 @@ the APB answer, worked through at the sign-off clocks, gave R52. A sweep
 of the adapted equalizer from random start points gave R54, and a sweep
 of variant A with the first sync wiped out gave R55 and R56. The slips
 under set flags left after that were taken up by reporting phase lock
-from the first sync that holds the reference, and the review of that
+from the first sync that held the reference, and the review of that
 change, from the requirements, the plan and the change alone, gave R57 to
 R60. The slips under the reported lock and the late locks left after that
-were traced in random runs of both variants, which gave R61 to R63.
+were traced in random runs of both variants, which gave R61 to R63, and
+phase lock is now reported from two settled score blocks.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -509,10 +510,10 @@ of them pass.
        never takes it as the earlier pair. The clear sync of the second
        window becomes the reference, and the run has no slip. Its first
        tracking window fails ``dev`` by one eighth (147 eighths at a span
-       of -590), so lock comes from the two-frame window at bit 9,712 in
-       the model, and the first locked beat of the testbench is at bit
-       9,755. That is past 8,000 bits, which the test does not bound
-       before the blank.
+       of -590), so lock came from the two-frame window at bit 9,712 in
+       the model, and the first locked beat of the testbench was at bit
+       9,755 on the rules of that time. That is past 8,000 bits, which the
+       test does not bound before the blank.
      - ``test_flagged_candidate_is_kept_from_the_cross_window_rule``,
        ``test_flagged_runner_up_is_kept_from_the_cross_window_rule``,
        the model case ``lock_after_blank-seed1903-plus4`` of
@@ -651,8 +652,9 @@ of them pass.
        the flags and ``good`` registered after the previous word. The
        halving of R50 is gone. Variant A takes the whole error. Seeds 516
        and 539 at 0.8 Gbit/s -4% (edges 29 and 42), where phase lock rises
-       with the phase already at a bit edge, still slip and are listed as
-       known issues.
+       with the phase already at a bit edge, still slipped on these rules.
+       Neither slips since R61, and both are planned runs of
+       ``test-lock_guard``.
      - ``test_word_error_clipped_in_phase_lock_below_two_good_syncs``,
        ``test_clip_follows_phase_lock_and_good_before_the_word``,
        ``test_twin_clips_the_word_error_in_phase_lock_of_variant_s_only``,
@@ -724,7 +726,8 @@ of them pass.
        winner replaces it. The rule is shared with variant S. Clearing
        phase lock on a missed sync before ``held`` also removed one of the
        two cases left, but made 3 of 150 normal runs late and was not
-       taken. Two cases remain (README, Known issues).
+       taken. Two cases remained (seeds 33040 and 37116), and neither slips
+       since R61.
      - the named model cases ``wiped_800-seed30176-minus4``,
        ``wiped_800-seed30233-minus4``, ``wiped_1200-seed36026-minus4``,
        ``ap_confirm_needs_fitting_reference``, ``test-model-targets``
@@ -764,7 +767,7 @@ of them pass.
      - The near pair may read up to twice TOTAL_TOL long. The pairs that
        can lie near the expected point (the 8T-9T pair, an 8T-8T pair, a
        pair with a merged run) read short, and a sync can read long.
-       Seed 8027 now locks at bit 6,827.
+       On the rules of R57 seed 8027 then locked at bit 6,827.
      - ``test_near_check_dev_of_the_near_pair``,
        ``ap_near_fit_registered``, ``make lock-sweep``
    * - R59
@@ -787,7 +790,8 @@ of them pass.
        685, enable at edge 36) held at a span of -6 with its phase near a
        bit edge under the clip, and one bit slipped half a frame later.
      - high
-     - R61. A FINE_DEAD of 3 removes the slip of seed 111189, but it made
+     - Fixed by R61. On the rules of R57 a FINE_DEAD of 3 removed the slip
+       of seed 111189, but it made
        17 of 150 variant A random-start runs of ``make lock-sweep`` late
        against 6, so the reset value stays.
      - ``make lock-sweep`` (set S-random)
@@ -842,17 +846,19 @@ of them pass.
        lost no frame had less than a frame to spare against 8,000 bits.
        A lost sync, a tie or the margin, a cross-window candidate one run
        off or a data pair taken as the first reference each cost at
-       least a frame and could make such a run late. In ``make lock-sweep`` 12 of 300
-       random-start runs of variant S and 6 of 150 of variant A were
-       late, and 75 and 45 of 150 with the first sync wiped out.
+       least a frame and could make such a run late. In ``make
+       lock-sweep`` 12 of 300 random-start runs of variant S and 6 of 150
+       of variant A were late, and 75 and 45 of 150 with the first sync
+       wiped out.
      - high
      - The reported phase lock is ``plock``, set by passing score blocks
        with the word errors settled (R61), two blocks after the fine event
        at the earliest. The held sync, the strike rule and the near check
-       still place the reference and drive the gears and the clip. With
-       R61 and R63 the late runs of ``make lock-sweep`` are 8 of 300 and 2
-       of 150 (S and A, random start), 38 and 23 of 150 (first sync
-       wiped), and 1 and 1 of 90 (extreme asymmetry).
+       still place the reference and drive the gears and the clip. The
+       late runs of ``make lock-sweep`` are now 8 of 300 and 2 of 150 (S
+       and A, random start), 57 and 31 of 150 (first sync wiped) and 1 and
+       1 of 90 (extreme asymmetry). The requirement is still missed in
+       these runs (Agapanthus-PRML, Known issues).
      - ``test-lock_time_guard``, ``test-va_lock_time_guard``, ``make
        lock-sweep``
    * - R63
@@ -862,10 +868,12 @@ of them pass.
        reference ran on to the two-frame window, and only the search
        window after that could find the sync, two frames later.
      - high
-     - Before frequency lock, an unchecked reference whose first tracking
-       window confirms no sync and whose best pair there is not wide is
-       dropped at that close, and a new search window starts. A true sync
-       whose next sync is missed mostly still leaves a wide pair in the
-       window and runs on to the two-frame window.
-     - ``test-lock_time_guard``, ``test-va_lock_time_guard``, ``make
-       lock-sweep``
+     - Open. Dropping an unchecked reference at a first tracking window
+       without a wide best pair cut the late wiped runs of ``make
+       lock-sweep`` from 57 to 38 of 150 (S) and from 31 to 23 (A), but it
+       also drops a true first sync whose next sync is lost. With the
+       second sync wiped out, 108 of 150 model runs of variant S and 104
+       of 150 of variant A were late with it against 22 and 17 without,
+       so it was not taken (timing notes, Sweep outside the test lists).
+     - ``test-lock_guard``, ``test-va_lock_guard``,
+       ``test-va_lock_slip_wiped``, ``make lock-sweep``

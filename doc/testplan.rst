@@ -180,8 +180,9 @@ Every run starts the design's registers from random values
        instant of sample *k*. A failed run also reports the D from -2 to 8
        that fits best.
    * - ``lock_slip_random``
-     - Four runs at 0.8 Gbit/s -4% (DCO_INIT 2500) and two start points at
-       1.6 Gbit/s from -4% and +4%, set up as in ``lock_d3``. Both lock
+     - Four runs at 0.8 Gbit/s -4% (DCO_INIT 2500) and four at 1.6 Gbit/s,
+       two channel seeds each from -4% and +4%, every run from its own
+       start point, set up as in ``lock_d3``. Both lock
        flags must be set for good within 8,000 bits of channel edge 0
        (STATUS read every four edges, PHASE_LOCK also taken from NOLOCK of
        every beat). No sample taken while PHASE_LOCK is set may fall on
@@ -191,8 +192,9 @@ Every run starts the design's registers from random values
        errors, and the first 256 bits after phase lock can show up to 30%.
    * - ``lock_guard``
      - The checks of ``lock_slip_random`` on five planned runs, three of
-       which (seeds 127013, 516 and 12704) slipped under a phase lock
-       reported from the phase score alone, and three random runs. The planned runs are channel seed 1 at
+       which (seeds 127013, 516 and 12704) slipped when a single passing
+       score block, without settled word errors, set phase lock, and three
+       random runs. The planned runs are channel seed 1 at
        0.8 Gbit/s +4% from bit 509 with CTRL.ENABLE at edge 34, seed 127013
        at 1.2 Gbit/s -4% from bit 1,650 at edge 30 with the first sync after
        word 0 wiped out as in ``va_lock_slip_wiped``, seeds 516 and 539 at
@@ -225,9 +227,9 @@ Every run starts the design's registers from random values
        lock sweep and three random runs (one plain, one with the first
        sync wiped out, one with the extreme asymmetry). The planned runs
        are channel seed 111097 at 1.2 Gbit/s -4% from bit 1,491 at edge
-       27, and 127140 at 1.6 Gbit/s -4% from bit 769 at edge 36 and
-       127020 at 1.6 Gbit/s -4% from bit 1,709 at edge 28, each with the
-       first sync wiped out. In the model they locked at bits 8,104 to
+       27 on a plain channel, and, with the first sync wiped out, 127140
+       at 1.6 Gbit/s -4% from bit 769 at edge 36 and 127020 at 1.6 Gbit/s
+       -4% from bit 1,709 at edge 28. In the model they locked at bits 8,104 to
        10,254 when phase lock waited for the sync after the score block,
        and at bits 5,054 to 7,108 on the present rules.
    * - ``slip``
@@ -611,10 +613,10 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
    * - ``va_lock_time_guard``
      - As ``lock_time_guard`` with NCO_INIT and channel samples as in
        ``va_lock_guard``. The planned runs are channel seed 111047 at
-       1.55 Gbit/s +4% from bit 1,695 at edge 29, and 127020 at 1.55
-       Gbit/s -4% from bit 1,709 at edge 28, 127139 at 1.2 Gbit/s -4% from
-       bit 1,580 at edge 42 and 127122 at 1.55 Gbit/s -4% from bit 1,796
-       at edge 25, each with the first sync wiped out. In the model they
+       1.55 Gbit/s +4% from bit 1,695 at edge 29 on a plain channel, and,
+       with the first sync wiped out, 127020 at 1.55 Gbit/s -4% from bit
+       1,709 at edge 28, 127139 at 1.2 Gbit/s -4% from bit 1,580 at edge
+       42 and 127122 at 1.55 Gbit/s -4% from bit 1,796 at edge 25. In the model they
        locked at bits 8,015 to 8,233 when phase lock waited for the sync
        after the score block, and at bits 5,175 to 7,023 on the present
        rules. The random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
@@ -918,8 +920,8 @@ Decisions
   A). The testbench raises it at the edge its APB access gives, so the two
   can lock at different points, and a late lock in one need not show in
   the other.
-- Testbench runs that miss the lock target or slip after lock are also
-  named model cases (``lock_1600-seed305-minus4`` and so on), with the
+- Testbench runs that missed the lock target or slipped after lock when
+  they were found are also named model cases (``lock_1600-seed305-minus4`` and so on), with the
   enable edge of the testbench log and, in variant A, the NCO_INIT that the
   testbench rounds. They check the lock bound, no slip from the first lock
   to bit 10,000 and, for ``va_slip-seed5403-minus1``, the fall within 7,728
@@ -950,10 +952,10 @@ Decisions
   ``va_lock_time_guard``) search no alignment, so a run whose equalizer
   settles off centre fails. Each failed check of theirs prints one line,
   ``CHECK-FAIL`` followed by the test, channel seed, start, offset and
-  check (for example ``lock_d3-seed8101-start1059962009fs-plus4-d3``), so
-  a known failure can be named alone. The checks are ``d3``,
-  ``lock-time``, ``slips`` and ``d3-locked``, and ``enable`` and ``wipe``
-  for the scenario itself. A planned run fails ``enable`` also when
+  check (for example ``lock_d3-seed8101-start1059962009fs-plus4
+  check=d3``), so a known failure can be named alone. The checks are
+  ``d3``, ``lock-time``, ``slips`` and ``d3-locked``, and ``channel``,
+  ``samples``, ``enable`` and ``wipe`` for the scenario itself. A planned run fails ``enable`` also when
   CTRL.ENABLE rises at another edge than the planned one.
 - The status tests compare registers with the model's register trace,
   which gives every register as read after each edge of a run. An APB

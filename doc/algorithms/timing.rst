@@ -673,10 +673,7 @@ tracking window.
      = t - 15456``, ``miss = min(miss + 1, 15)`` and ``frames = min(frames
      + 1, 3)``. With ``P = 1`` and ``held = 1`` also ``good = min(good +
      1, 15)``.
-   - Not confirmed, ``F = 0``, ``second = 0``, with ``unchecked = 1`` and
-     ``bwide = 0`` (an empty window included): the reference is dropped,
-     ``refok = 0``.
-   - Not confirmed, ``F = 0``, ``second = 0`` otherwise: the reference runs
+   - Not confirmed, ``F = 0``, ``second = 0``: the reference runs
      on to its second frame, ``tsync = t - 15456``, ``second = 1``,
      ``frames = min(frames + 1, 3)``, and ``unchecked`` keeps its value.
    - Not confirmed, ``F = 0``, ``second = 1``, with a winner that fails
@@ -730,8 +727,7 @@ offset a reference cannot run on over it: two frames drift by 1,236
 eighths, outside the one-frame window. A reference whose window passes
 without a winner therefore waits for a second window at two frames, twice
 as wide, and a sync confirmed there gives a fine event from half its span.
-An unchecked reference whose window has no wide best pair is the exception
-(below). The two windows do not overlap. In the first window a winner
+The two windows do not overlap. In the first window a winner
 whose ``dev`` fails is treated as no winner rather than as a new
 reference. It is most often the 8T-9T pair beside a sync whose other run
 merged with a missed 2T crossing, and a reference on it would shift the
@@ -761,12 +757,12 @@ of slips until a strike or three missed syncs cleared it. Both ends of a
 spacing are syncs read at the same rate, so until a spacing has confirmed
 the reference pair, it must pass ``dev`` on the same span as the winner. A
 data pair fails by 10 to 20 eighths, and the winner, most often the sync,
-takes its place at the cost of one frame. The tracking window a frame
-after a data pair often has no wide best pair at all, and the two-frame
-window would then cost a second frame before a new search, so an unchecked
-reference is dropped there at once. A true sync whose next sync is missed
-mostly still leaves a wide pair in the window, so its reference runs on to
-the two-frame window.
+takes its place at the cost of one frame. A reference whose one-frame
+window confirms nothing runs on to the two-frame window, whether it was
+checked or not. Dropping an unchecked reference there when the window
+held no wide pair saves a frame after a data pair, but it also drops a
+true sync whose next sync was lost, and that costs more (section "Sweep
+outside the test lists").
 
 Before phase lock the reference is placed on every confirmed sync, so each
 spacing measures one frame at the current rate. In phase lock the sampling
@@ -1554,134 +1550,137 @@ slow on a nominal channel.
      - S
      - 1.6
      - 40
-     - 40
+     - 39
      - 0
-     - 7,924
+     - 8,239
    * - ``test-lock_1200``
      - S
      - 1.2
      - 40
      - 39
      - 0
-     - 9,854
+     - 9,450
    * - ``test-lock_800``
      - S
      - 0.8
      - 40
-     - 40
+     - 39
      - 0
-     - 7,923
+     - 8,239
    * - ``test-lock_lost_sync``
      - S
      - 1.6
      - 20
-     - 15
+     - 19
      - 0
-     - 9,913
+     - 8,569
    * - ``test-lock_random_start``
      - S
      - 1.2
      - 20
      - 19
      - 0
-     - 9,274
+     - 8,450
    * - ``test-lock_random_start_1600``
      - S
      - 1.6
      - 20
      - 20
      - 0
-     - 7,731
+     - 7,839
    * - ``test-lock_asym``
      - S
      - 1.2, 0.8
      - 8
      - 8
      - 0
-     - 5,993
+     - 6,190
    * - ``test-lock_after_blank``
      - S
      - 1.6
      - 8
      - 8
      - 0
-     - 9,855
+     - 16,411
    * - ``test-lock_cross_window``
      - S
      - 1.6
      - 1
      - 1
      - 0
-     - 6,506
+     - 7,566
    * - ``test-va_lock_800``
      - A
      - 0.8
      - 20
      - 20
      - 0
-     - 7,914
+     - 7,090
    * - ``test-va_lock_1200``
      - A
      - 1.2
      - 20
      - 20
      - 0
-     - 7,925
+     - 6,935
    * - ``test-va_lock_1550``
      - A
      - 1.55
      - 20
      - 20
      - 0
-     - 7,947
+     - 7,331
    * - ``test-va_lock_lost_sync``
      - A
      - 1.2
      - 20
-     - 16
+     - 20
      - 0
-     - 8,913
+     - 7,922
    * - ``test-va_lock_random_start``
      - A
      - 1.2
      - 20
      - 19
      - 0
-     - 8,177
+     - 8,077
    * - ``test-va_lock_random_start_1550``
      - A
      - 1.55
      - 20
      - 20
      - 0
-     - 7,339
+     - 6,727
    * - ``test-va_lock_asym``
      - A
      - 1.55, 1.2, 0.8
      - 12
      - 12
      - 0
-     - 6,010
+     - 5,704
    * - ``test-va_lock_after_blank``
      - A
      - 1.2
      - 8
      - 8
      - 0
-     - 7,931
+     - 8,249
 
 The channels of the first three targets start with a sync at channel edge
 0, so their runs follow the lock timeline of section "Detector budget"
-with the first sync late in the frame. The run of seed 1903 at +4% in
-``lock_after_blank`` presents its first locked beat at bit 9,855, ahead of
-its blank at bit 12,000, and the test bounds only the relock after the
-blank.
+with the first sync late in the frame. In the blank tests the locked beat
+is counted from channel edge 0 and the bound from the end of the burst.
+The run of seed 1903 at +4% in ``lock_after_blank`` does not lock before
+its blank at bit 12,000 and presents its first locked beat after it, at
+bit 16,411. The test bounds only the relock after the blank.
 
 The true-bit tests start the channel at a random point of the frame, or at
-a planned point and enable edge in ``lock_guard`` and ``va_lock_guard``,
-and compare the beats with the channel bits at D = 3. They require both
-flags to be set for good by bit 8,000, and they count a slip at any
-sampling instant taken while PHASE_LOCK is set.
+a planned point and enable edge in ``lock_guard``, ``lock_slip_guard``,
+``lock_time_guard`` and their variant A twins, and compare the beats with
+the channel bits at D = 3. They require both flags to be set for good by
+bit 8,000, and they count a slip at any sampling instant taken while
+PHASE_LOCK is set. The last column gives the bit from which both flags
+stay set.
 
 .. list-table::
    :header-rows: 1
@@ -1690,64 +1689,97 @@ sampling instant taken while PHASE_LOCK is set.
      - Variant
      - Rate, Gbit/s
      - Runs
-     - Flags set for good by bit 8,000
+     - In time
      - Slips under PHASE_LOCK
-     - Latest bit from which both flags stay set
+     - Latest lock, bit
    * - ``test-lock_d3``
      - S
      - 1.6
      - 8
      - 8
      - 0
-     - 7,847
+     - 6,831
    * - ``test-lock_slip_random``
      - S
      - 0.8, 1.6
      - 8
      - 7
      - 0
-     - 12,291
+     - 9,346
    * - ``test-lock_guard``
      - S
      - 0.8, 1.2, 1.6
      - 8
      - 4
      - 0
-     - 12,227
+     - 11,678
+   * - ``test-lock_slip_guard``
+     - S
+     - 0.8, 1.2, 1.6
+     - 8
+     - 5
+     - 0
+     - 11,404
+   * - ``test-lock_time_guard``
+     - S
+     - 1.2, 1.6
+     - 6
+     - 6
+     - 0
+     - 7,300
    * - ``test-va_lock_d3``
      - A
      - 1.55
      - 8
      - 8
      - 0
-     - 6,336
+     - 6,987
    * - ``test-va_lock_slip_wiped``
      - A
      - 0.8, 1.55
      - 6
-     - 4
+     - 5
      - 0
-     - 10,021
+     - 9,537
    * - ``test-va_lock_guard``
      - A
      - 1.2, 1.55
      - 5
-     - 2
+     - 4
      - 0
-     - 10,471
+     - 9,698
+   * - ``test-va_lock_slip_guard``
+     - A
+     - 0.8, 1.2, 1.55
+     - 6
+     - 6
+     - 0
+     - 6,620
+   * - ``test-va_lock_time_guard``
+     - A
+     - 0.8, 1.2, 1.55
+     - 7
+     - 6
+     - 0
+     - 9,160
 
-The planned runs of ``lock_guard`` and ``va_lock_guard`` slipped under set
-flags when phase lock rose on the score alone: 156 bits (seed 127013), 3
-(seed 516) and 11 (seed 12704) in variant S, 6 (seed 111070) and 46 (seed
-37116) in variant A. None slips now, and 6 of the 13 runs lock late.
-``make test-model-targets`` runs 462 cases on the present rules, and 11 of
-them fail a check (README, Known issues).
+The planned runs of ``lock_guard``, ``va_lock_guard`` and
+``lock_slip_guard`` slipped under set flags when a single passing score
+block could set phase lock: 156 bits (seed 127013), 3 (seed 516) and 11
+(seed 12704) in variant S, 6 (seed 111070) and 46 (seed 37116) in variant
+A, and 5 and 1 (seeds 111189 and 220067) when the block had no settled
+word errors. None of the 70 runs of these tests slips now, and 11 of them
+lock late. ``make test-model-targets`` runs 462 cases on the present
+rules, and 11 of them fail a lock-time check (Agapanthus-PRML, Known
+issues).
 
 Causes of the late runs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 We traced the runs below in the bit-exact model at the enable edge of
-their tests.
+their tests, on the lock rules of the design review rows they name. The
+acquisition rules that lose their frames have not changed since, and the
+results are those of the present testbench and model runs.
 
 .. list-table::
    :header-rows: 1
@@ -1756,11 +1788,11 @@ their tests.
      - Cause
      - Result
    * - Every run
-     - Phase lock is reported from the first sync in phase lock that holds
-       the reference, a frame after the fine event. A run that loses no
-       frame locks by about bit 6,100, and each lost sync or rejected
-       window costs a frame, so two such losses, or one in a run whose
-       first sync comes late in the frame, make it late.
+     - Phase lock is reported at the end of the second passing score
+       block after the fine event. A run that loses no frame locks by
+       about bit 5,200, and each lost sync or rejected window costs a
+       frame, so two such losses, or one in a run whose first sync comes
+       late in the frame, make it late.
      - The late runs of the tables above
    * - ``lock_1200``, seed 409, +4%, enable at edge 38
      - The first tracking window is won by the pair of the second 9T run
@@ -1769,18 +1801,18 @@ their tests.
        separate them (design review R44). The first fine event measures
        -528 eighths where the channel gives -595, and two more events
        follow.
-     - First locked beat at bit 9,854, without a slip
+     - First locked beat at bit 9,450, without a slip
    * - ``lock_random_start`` seed 1709 and ``va_lock_random_start`` seed
        5604, +4%
      - The sync of the first tracking window leads its runner-up by less
        than SYNC_MARGIN (design review R36), so the fine event comes from
        the two-frame window a frame later.
-     - First locked beats at bits 9,274 and 8,177, without a slip
+     - First locked beats at bits 8,450 and 8,077, without a slip
    * - ``lock_lost_sync`` and ``va_lock_lost_sync``
      - The second sync of the run is wiped out, so the fine event comes
-       from the two-frame window and the reported lock from the sync after
-       it.
-     - Five and four of 20 runs late, the latest at bits 9,913 and 8,913
+       from the two-frame window a frame later.
+     - One of 20 runs late in variant S (seed 1600 at -4%, first locked
+       beat at bit 8,569) and none in variant A
    * - ``lock_slip_random`` and ``lock_guard``, seed 12704, 1.6 Gbit/s
        +4%, enable at edge 38
      - The first tracking window accepts the 8T-9T pair one run before
@@ -1788,30 +1820,34 @@ their tests.
        ``dev``, so the first fine event is 68 eighths too large. The sync
        after it shows the growth, and phase lock is reported only once the
        loop has corrected it.
-     - Both flags set for good from bit 12,291, without a slip
+     - Both flags set for good from bits 9,346 and 9,430, without a slip
    * - The first sync after the enable wiped out (``lock_guard``,
-       ``va_lock_guard``, ``va_lock_slip_wiped`` and the wiped model
-       cases)
+       ``lock_slip_guard``, ``va_lock_guard``, ``va_lock_slip_wiped``,
+       ``va_lock_time_guard`` and the wiped model cases)
      - The lost sync costs a frame. Where the first search window then
        accepts a data pair as the reference, the first tracking window,
        the two-frame window and a new search window pass before the fine
        event. Where a later sync passes ``dev`` against that data pair, a
        false fine event moves the loop by 1% to 5% and the run relocks
        only after the syncs show the error.
-     - Locks between bits 8,035 and 12,227 in the testbench, none slipping
+     - Late runs lock between bits 8,587 and 11,678 in the testbench, none
+       slipping
    * - ``make lock-sweep``, variant S, seed 111189, 0.8 Gbit/s +4%, start
        bit 1,574, enable at edge 44
      - The first close after the fine event has a span of 23 eighths,
        inside the dead zone of 4*FINE_DEAD, so no second event follows.
        The sync that holds the reference has a span of 22, and the loop
        is left drifting about 0.14%.
-     - 5 bits slip under the reported lock (design review R60)
+     - Both flags set for good from bit 11,404 in ``lock_slip_guard``,
+       without a slip. 5 bits slipped when a block could pass without
+       settled word errors (design review R60)
    * - Model, variant S, seed 8359, 1.6 Gbit/s +4%, start bit 685,
        enable at edge 36
      - The reference is held at a span of -6 with the phase near a bit
        edge under the clip of the word error.
-     - One bit slips under the reported lock half a frame after it rises
-       (design review R60)
+     - Locks in time in the model case without a slip. One bit slipped
+       when phase lock was reported from the held sync (design review
+       R60)
 
 Sweep outside the test lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1825,9 +1861,7 @@ wiped out (30 bits at zero amplitude from 6 bits ahead of it), and the
 asymmetry sets use the extreme asymmetry of the channel notes. A run is
 late when both flags settle after bit 8,000, and it slips when a channel
 bit is skipped or repeated at a sampling instant while the reported phase
-lock is set. The last two columns give the same sets with phase lock
-taken from the score block alone, as before the reported lock waited for
-the held sync.
+lock is set.
 
 .. list-table::
    :header-rows: 1
@@ -1836,57 +1870,44 @@ the held sync.
      - Runs
      - Late (not locked at 16,000 bits)
      - Slipping
-     - Late, score alone
-     - Slipping, score alone
    * - S, random start
      - 300
-     - 12 (0)
-     - 1
-     - 5 (0)
-     - 1
+     - 8 (0)
+     - 0
    * - S, first sync wiped
      - 150
-     - 75 (6)
+     - 57 (6)
      - 0
-     - 46 (5)
-     - 3
    * - S, extreme asymmetry
      - 90
      - 1 (0)
      - 0
-     - 1 (0)
-     - 0
    * - A, random start
      - 150
-     - 6 (0)
-     - 0
      - 2 (0)
      - 0
    * - A, first sync wiped
      - 150
-     - 45 (2)
-     - 0
-     - 21 (0)
+     - 31 (1)
      - 0
    * - A, extreme asymmetry
      - 90
      - 1 (0)
      - 0
-     - 0 (0)
-     - 0
 
-The slipping run of variant S is seed 111189 in both columns (section
-"Causes of the late runs"). Of the wiped runs that slipped with the score
-alone, seed 127030 at 0.8 Gbit/s -4% slipped 618 bits after a false fine
-event. It is not locked at 16,000 bits now, and no bit slips under the
-reported lock.
+A further draw of 1,950 runs on other start points gave 15 of 600 late
+in the random-start set of variant S and 5 of 600 in variant A, 84 of 300
+(3 not locked) and 63 of 300 (2 not locked) with the first sync wiped,
+and 1 of 150 (not locked) in the asymmetry set of variant A. None of
+them slips under the reported lock.
 
-Three rules were measured on these sets and are not used:
+Four rules were measured on these sets and are not used:
 
-- A FINE_DEAD of 3 (12 eighths) ends the slip of seed 111189, but it makes
+- A FINE_DEAD of 3 (12 eighths), measured while phase lock was still
+  reported from a held sync, ended the slip of seed 111189, but it made
   17 of the 150 random-start runs of variant A late against 6 and 7 of
   its 90 asymmetry runs against 1, where the overshoot of ``adj`` then
-  brings a second fine event and a new score block.
+  brought a second fine event and a new score block.
 - Without SYNC_MARGIN in the tracking windows before frequency lock,
   ``va_lock_random_start`` seed 5604 locks in time, but seed 7108 of
   ``lock_random_start_1600`` (1.6 Gbit/s +4%) locks late, because a pair
@@ -1897,6 +1918,13 @@ Three rules were measured on these sets and are not used:
   variant S from 8 to 4 of 300 and of the wiped set from 57 to 47 of 150
   on another draw of start points, and did not help variant A. It needs a
   second window maximum and was not taken.
+- Dropping an unchecked reference at a first tracking window that holds
+  no wide best pair, so that a new search window starts a frame early,
+  cut the late wiped runs from 57 to 38 of 150 in variant S and from 31
+  to 23 in variant A. It also drops a true first sync whose next sync is
+  lost, and with the second sync of the run wiped out 108 of 150 model
+  runs of variant S and 104 of 150 of variant A were late with it,
+  against 22 and 17 without.
 
 Timing error
 ~~~~~~~~~~~~
