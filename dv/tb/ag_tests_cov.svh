@@ -1,6 +1,6 @@
 // SLIP ON PASSING SEEDS
-// The slip scenarios of two channel seeds, so that the slip detection is
-// reached by a run that passes while seed 1502 of slip stays a known issue.
+// The first two slip scenarios, so that the slip detection stays covered
+// when the full slip test fails and its coverage data is left out.
 class ag_test_cov_slip extends ag_test_slip;
   localparam int Scenarios = 2;
 
