@@ -105,52 +105,53 @@ in the unit.
    * - ``ag_regs``
      - 13,606
      - 2,340
-     - 905.6
+     - 893.0
    * - ``ag_cond``
      - 4,176
      - 329
      - 1,208.1
    * - ``ag_tr``
-     - 22,282
-     - 918
-     - 705.9
+     - 22,567
+     - 940
+     - 704.5
    * - ``ag_eq``
      - 66,092
      - 4,331
-     - 862.0
+     - 851.0
    * - ``ag_lvl``
      - 13,737
      - 830
      - 595.4
    * - ``ag_vit``
-     - 24,544
+     - 26,312
      - 1,243
-     - 1,142.1
+     - 1,099.5
    * - ``ag_out``
      - 152
      - 27
-     - 1,674.2
+     - 1,674.4
    * - top level
      - 10
      - 4
-     - 1,597.3
+     - 1,602.1
    * - Total
-     - 144,918
+     - 146,971
      -
      - 595.4
 
 Every path meets the 2,350 ps core clock at this stage. The ACS loop of
 ``ag_vit`` (path metric register back to a path metric register) has
-1,142.8 ps of slack. The worst path of the design runs in ``ag_lvl``, from
+1,099.5 ps of slack. The worst path of the design runs in ``ag_lvl``, from
 the registered gain of stage 3 into a level accumulator, with 595.4 ps.
-The worst path of ``ag_tr`` runs from the reference time of the sync
-timing into a registered span of the cross-window rule (705.9 ps). The
+The worst path of ``ag_tr`` runs from a pair distance of the run
+measurement into the registered wide-growth test of the sync timing
+(704.5 ps). The
 coefficient accumulators of ``ag_eq`` subtract both scaled updates before
 the marker of the input word picks one, so the marker only drives the last
 multiplexer. The worst path of ``ag_eq`` is the gain stage, from
 ``regs_enable`` and the marker through the live MU into the scaled updates
-(862.0 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
-has 905.6 ps.
+(851.0 ps of slack), and the snapshot copy of coefficients in ``ag_regs``
+has 893.0 ps.
 
 The requirements set no cell budget, so the counts are reported only.
 ``ag_eq`` holds 27,153 cells of FIR and 66,092 in all with the LMS.
@@ -261,31 +262,31 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - ``ag_regs``
      - 13,549
      - 2,340
-     - 844.8
+     - 874.5
    * - ``ag_interp``
-     - 10,479
+     - 10,061
      - 421
-     - 792.8
+     - 759.5
    * - ``ag_cond``
      - 4,176
      - 329
      - 1,208.1
    * - ``ag_tr``
-     - 21,300
-     - 940
-     - 822.2
+     - 21,552
+     - 962
+     - 757.1
    * - ``ag_eq``
      - 66,092
      - 4,331
-     - 802.7
+     - 831.4
    * - ``ag_lvl``
-     - 14,778
+     - 13,737
      - 830
-     - 634.7
+     - 595.4
    * - ``ag_vit``
-     - 26,922
+     - 22,442
      - 1,243
-     - 1,103.9
+     - 1,097.0
    * - ``ag_out``
      - 555
      - 98
@@ -293,17 +294,17 @@ A runs its fixed 400 MHz clock under the 2,350 ps sign-off period.
    * - top level
      - 24
      - 4
-     - 1,557.2
+     - 1,565.5
    * - Total
-     - 158,194
+     - 152,507
      -
-     - 634.7
+     - 595.4
 
-The worst path runs in ``ag_lvl``, as in variant S (634.7 ps of slack).
-In ``ag_tr`` it runs from the reference time into the registered growth of
-the sync detector (822.2 ps). The worst path into ``ag_interp`` starts at
-the NCO step register of ``ag_tr`` and ends at the NCO phase register, with
-792.8 ps. The ACS loop has 1,103.9 ps of slack. ``ag_out``
+The worst path runs in ``ag_lvl``, as in variant S (595.4 ps of slack).
+In ``ag_tr`` it runs from a pair distance of the run measurement into the
+registered growth of the sync timing (757.1 ps). The worst path into
+``ag_interp`` starts at the NCO step register of ``ag_tr`` and ends at the
+NCO phase register, with 759.5 ps. The ACS loop has 1,097.0 ps of slack. ``ag_out``
 grows by its four-beat FIFO. The netlist has no latch. Registers without a
 reset are those of variant S, the data pipeline of the four interpolators
 and their positions, and the FIFO storage of ``ag_out``.
@@ -576,31 +577,31 @@ asynchronous clear, so it has no recovery or removal check.
      - 0
      - pass
    * - ``ag_tr``
-     - 21,819
-     - 2,525.7
-     - 406.3
-     - 56.5
-     - 1,493.8
-     - 56.5
-     - 1,433.4
-     - 34.1
-     - 1,702.6
-     - 69.8
-     - 21,926
+     - 22,723
+     - 2,647.1
+     - 336.5
+     - 53.9
+     - 1,450.6
+     - 53.9
+     - 1,431.4
+     - 36.8
+     - 1,665.9
+     - 68.6
+     - 22,829
      - 0
      - pass
    * - ``ag_tr_a``
-     - 21,106
-     - 2,457.8
-     - 376.4
-     - 42.3
-     - 1,459.5
-     - 42.3
-     - 1,435.3
-     - 36.3
-     - 1,688.1
-     - 66.3
-     - 21,200
+     - 21,847
+     - 2,553.0
+     - 338.2
+     - 55.2
+     - 1,372.0
+     - 56.4
+     - 1,426.9
+     - 34.9
+     - 1,641.8
+     - 72.1
+     - 21,941
      - 0
      - pass
    * - ``ag_vit``
@@ -759,8 +760,9 @@ in variant A. It is compiled without optimization, with three jobs unless
 Results
 ~~~~~~~
 
-The figures below are from one run on the netlists of the present RTL,
-on the shared 8-core machine with a layout and other builds beside it.
+The verdicts and counts below are from one run on the netlists of the
+present RTL. The times are from an earlier run of the same flow on the
+shared 8-core machine, with a layout and other builds beside it.
 
 .. list-table::
    :header-rows: 1
