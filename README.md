@@ -42,12 +42,13 @@ pclk domain                  clk domain
   after a candidate of the window before it, unless that candidate was
   followed by a pair over the run limit. The growth of the sync spacing per
   frame gives the frequency error, and in variant S the word error taken by
-  the loop is clipped from the passed score block to the second good sync.
-  The lock detector reports phase lock once a score of the crossings over a
-  block of words has passed and the next sync lies where the reference
-  expects it, and drops it on a slip, seen on the syncs, or on a sustained
-  phase error. In
-  variant A the loop steers the NCO step and phase correction.
+  the loop is clipped from phase lock to the second good sync. The lock
+  detector reports phase lock at the end of the second score block in a
+  row that passes. A block passes on the score of its crossings, with its
+  word errors settled, the score of its last 32 words not negative and no
+  sync missed. Phase lock drops on a slip, seen on the syncs, or on a
+  sustained phase error. In variant A the loop steers the NCO step and
+  phase correction.
 - Variant A interpolator: NCO with a clamped spacing, one to four
   positions per clock, four cubic interpolators and a regrouper that
   packs channel samples in order into full words.
@@ -123,25 +124,25 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | The same with fixed MMSE coefficients and both loops off | for comparison | 1.193e-2 against 1.175e-2 (1.02x), no slip in either | `make ber-fixed` |
 | BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.89e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
 | The same at 1.2 Gbit/s | within 1.5x of the twin | 3.78e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
-| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.75e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
-| Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S, with phase lock reported from the first sync that holds the reference | every run | 40 of 40 at 1.6, 39 of 40 at 1.2 (seed 409 at +4% first locks at bit 9,854) and 40 of 40 at 0.8 Gbit/s, latest first locked beat of the runs in time at bit 7,924. No run slips a bit after its first locked beat | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
-| The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s, latest first locked beat at bit 7,947 | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
-| The same in the bit-exact model from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits, no slip under the reported phase lock | every run | Variant S: 288 of 300 in time at 0.8, 1.2 and 1.6 Gbit/s, one run slipping (seed 111189, 5 bits, known issues); 89 of 90 with the extreme asymmetry. Variant A: 144 of 150 in time at 0.8, 1.2 and 1.55 Gbit/s, 89 of 90 with the extreme asymmetry, no slip | `make lock-sweep` (outside CI) |
-| The same with the first sync after the enable wiped out (30 bits at zero amplitude), model | every run | 75 of 150 late in variant S (6 not locked at 16,000 bits) and 45 of 150 in variant A (2 not locked), no slip under the reported lock (known issues) | `make lock-sweep` (outside CI) |
-| The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 19 of 20 (S, seed 1709 at +4% first locks at bit 9,274), 19 of 20 (A, seed 5604 at +4% at bit 8,177), no slip | `make test-lock_random_start`, `test-va_lock_random_start` |
+| The same at 0.8 Gbit/s | within 1.5x of the twin | 9.73e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
+| Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 39 of 40 at 1.6 (seed 304 at +4% first locks at bit 8,239), 39 of 40 at 1.2 (seed 409 at +4% at bit 9,450) and 39 of 40 at 0.8 Gbit/s (seed 518 at +4% at bit 8,239), latest first locked beat of the runs in time at bit 7,827. No run slips a bit after its first locked beat | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
+| The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s, latest first locked beat at bit 7,331 | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
+| The same in the bit-exact model from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits, no slip under the reported phase lock | every run | Variant S: 292 of 300 in time at 0.8, 1.2 and 1.6 Gbit/s, 89 of 90 with the extreme asymmetry. Variant A: 148 of 150 in time at 0.8, 1.2 and 1.55 Gbit/s, 89 of 90 with the extreme asymmetry. No run slips under the reported lock | `make lock-sweep` (outside CI) |
+| The same with the first sync after the enable wiped out (30 bits at zero amplitude), model | every run | 57 of 150 late in variant S (6 not locked at 16,000 bits) and 31 of 150 in variant A (1 not locked), no slip under the reported lock (known issues) | `make lock-sweep` (outside CI) |
+| The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 19 of 20 (S, seed 1709 at +4% first locks at bit 8,450), 19 of 20 (A, seed 5604 at +4% at bit 8,077), no slip | `make test-lock_random_start`, `test-va_lock_random_start` |
 | The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
-| The same with extreme asymmetry, and after a 2,000-bit blank (counted from its end) | every run | In S 8 of 8 with asymmetry (1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.6 Gbit/s), in A 12 of 12 with asymmetry (1.55, 1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.2 Gbit/s). In S the first lock of seed 1903 at +4%, before a blank placed after lock, comes at bit 9,855, which the test does not bound (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
-| The same with the second sync of the run wiped out, ten start points in the frame | every run | 15 of 20 (S, 1.6 Gbit/s, latest first locked beat at bit 9,913), 16 of 20 (A, 1.2 Gbit/s, latest at bit 8,913), no slip (known issues) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
-| The same from a start point at which the cross-window rule takes the runner-up of the second search window, 1.6 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 6,506 | `make test-lock_cross_window` |
+| The same with extreme asymmetry, and after a 2,000-bit blank (counted from its end) | every run | In S 8 of 8 with asymmetry (1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.6 Gbit/s), in A 12 of 12 with asymmetry (1.55, 1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.2 Gbit/s). In S seed 1903 at +4% does not lock before its blank at bit 12,000 and first locks after it, at bit 16,411, which the test does not bound (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
+| The same with the second sync of the run wiped out, ten start points in the frame | every run | 19 of 20 (S, 1.6 Gbit/s, seed 1600 at -4% first locks at bit 8,569), 20 of 20 (A, 1.2 Gbit/s, latest first locked beat at bit 7,922), no slip (known issues) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
+| The same from a start point at which the cross-window rule takes the runner-up of the second search window, 1.6 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 7,566 | `make test-lock_cross_window` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step for either sign (timing notes), relock within 8,000 bits | 8 of 8 in S (1.6 Gbit/s), 10 of 10 in A (1.2 and 1.55 Gbit/s) | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep found none off centre in 600 lock runs and 311 relock runs, and one more variant A relock came too late to measure | `make test-model-targets`, and the model sweep outside CI (adaptation notes, Experiments) |
 | Bit offset after lock in the testbench, D = 3 without an alignment search, against the channel's own bits, LMS on from reset, from ±4% at random start points | every run | 8 of 8 in S at 1.6 Gbit/s (0.78% to 1.36% errors at D = 3) and 8 of 8 in A at 1.55 Gbit/s (0.76% to 1.24%) | `make test-lock_d3`, `test-va_lock_d3` |
-| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random and planned start points, with and without the first sync wiped out and with the extreme asymmetry | every run | No slip in any of the 35 runs. In time: 7 of 8 in `lock_slip_random` (seed 12704 at 1.6 Gbit/s +4% locks at bit 12,291), 4 of 8 in `lock_guard`, 4 of 6 in `va_lock_slip_wiped` and 2 of 5 in `va_lock_guard` (known issues). The planned runs of `lock_guard` and `va_lock_guard` slipped 3 to 156 bits under set flags when phase lock rose on the score alone | `make test-lock_slip_random`, `test-lock_guard`, `test-va_lock_slip_wiped`, `test-va_lock_guard` |
-| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +595 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +706 ps; A +635 ps, in `ag_lvl`, with `ag_tr` at +822 ps; ACS loop +1,143 ps (S) and +1,104 ps (A) | `make synth`, `make synth-a` |
-| Cells | none set | 144,918 in variant S (`ag_eq` 66,092, `ag_vit` 24,544, `ag_tr` 22,282, `ag_lvl` 13,737, `ag_regs` 13,606, `ag_cond` 4,176) and 158,194 in variant A (`ag_vit` 26,922, `ag_tr` 21,300, `ag_interp` 10,479). Only the RTL of `ag_tr` changed since the synthesis that gave 141,906 and 154,608 cells. We did not trace why the counts of `ag_vit`, `ag_lvl` and `ag_interp` moved | `make synth`, `make synth-a` |
-| Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 21,819 cells, setup +406 and +1,433 ps, hold +57 and +34 ps, recovery +1,494 and +1,703 ps, removal +57 and +70 ps; `ag_tr_a` 21,106 cells, setup +376 and +1,435 ps, hold +42 and +36 ps, recovery +1,460 and +1,688 ps, removal +42 and +66 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. `ag_eq_fir` 27,795 cells, setup +843 and +1,418 ps, hold +64 and +55 ps, no flop with an asynchronous clear. Every net routed and no DRC violation in these 15 runs | `make pnr UNIT=<unit>` |
+| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random and planned start points, with and without the first sync wiped out and with the extreme asymmetry | every run | No slip in any of the 54 runs. In time: 7 of 8 in `lock_slip_random`, 4 of 8 in `lock_guard`, 5 of 6 in `va_lock_slip_wiped`, 4 of 5 in `va_lock_guard`, 5 of 8 in `lock_slip_guard`, 6 of 6 in `va_lock_slip_guard`, 6 of 6 in `lock_time_guard` and 6 of 7 in `va_lock_time_guard` (known issues). On the rules before phase lock came from two settled score blocks, the planned runs of `lock_slip_guard` slipped 5 and 1 bits (seeds 111189 and 220067) and the planned runs of `lock_time_guard` and `va_lock_time_guard` locked at bits 8,221 to 10,342 | `make test-lock_slip_random`, `test-lock_guard`, `test-va_lock_slip_wiped`, `test-va_lock_guard`, `test-lock_slip_guard`, `test-va_lock_slip_guard`, `test-lock_time_guard`, `test-va_lock_time_guard` |
+| Worst setup slack at 2.35 ns, slow corner | no negative slack | S +595 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +705 ps; A +595 ps, in `ag_lvl`, with `ag_tr` at +757 ps; ACS loop +1,100 ps (S) and +1,097 ps (A) | `make synth`, `make synth-a` |
+| Cells | none set | 146,971 in variant S (`ag_eq` 66,092, `ag_vit` 26,312, `ag_tr` 22,567, `ag_lvl` 13,737, `ag_regs` 13,606, `ag_cond` 4,176) and 152,507 in variant A (`ag_vit` 22,442, `ag_tr` 21,552, `ag_interp` 10,061). Only the RTL of `ag_tr` changed since the synthesis that gave 144,918 and 158,194 cells. We did not trace why the counts of `ag_vit` and `ag_interp` moved | `make synth`, `make synth-a` |
+| Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 22,723 cells, setup +337 and +1,431 ps, hold +54 and +37 ps, recovery +1,451 and +1,666 ps, removal +54 and +69 ps; `ag_tr_a` 21,847 cells, setup +338 and +1,427 ps, hold +55 and +35 ps, recovery +1,372 and +1,642 ps, removal +56 and +72 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. `ag_eq_fir` 27,795 cells, setup +843 and +1,418 ps, hold +64 and +55 ps, no flop with an asynchronous clear. Every net routed and no DRC violation in these 15 runs | `make pnr UNIT=<unit>` |
 | Gate level | one top-level test passes on the netlist, and every control output is known after a reset from X | On the netlists of `make synth` and `make synth-a` of the present RTL: `e2e_directed` (S) passes with the ASAP7 cell models, 6,007 beats and 6,043 DCO words compared with the model, and `va_e2e_800` (A) passes, 3,653 beats and 9,652 output FIFO edges compared; every listed control output is known for 512 cycles after a reset from X in both variants | `make gate` |
 | Line and branch coverage of the RTL, merged over both variants and the unit testbenches | at least 90% | 99.1% of lines, 98.6% of branches over the passing runs (the waived lock tests add no data), every cover point of the test plan hit (one exclusion of a cover point, with its reason) | `make coverage` |
 | Viterbi unit test | bit for bit against the model | 9 of 9 cases | `make test-vit` |
@@ -161,19 +162,22 @@ test prints it on a CHECK-FAIL line (test plan, Results and known issues).
 The test runner reads these lines. Such a test still fails the build on
 any other failure, and also when a listed check passes.
 
-- Release 1.0 is not declared. Variant S can still slip bits under the reported phase lock, which is data passed as good: in the 540 variant S runs of `make lock-sweep` on the model, seed 111189 at 0.8 Gbit/s +4% slips 5 bits, and in a review sweep of 900 random-start runs of the model, seed 8359 at 1.6 Gbit/s +4% (start bit 685, enable at edge 36) slips one bit half a frame after the reported lock rises (design review R60). In the first, the first close after the fine event has a span of 23 eighths, inside the dead zone of 4*FINE_DEAD, so no second event follows, and the sync that holds the reference has a span of 22, so the loop is left drifting about 0.14%. In the second the reference is held at a span of -6 with the phase near a bit edge under the clip of the word error. A FINE_DEAD of 3 ends the first slip but made 17 of 150 variant A random-start runs late against 6, so it is not used. Both runs are named model cases (`test-model-targets`). No other run of the sweep, and no testbench run, slips under the reported lock.
-- Lock within 8,000 bits is missed in more runs than before, because phase lock is now reported from the first sync that holds the reference, up to a frame after the score block passes (design review R57). Runs whose first sync after the enable comes late in the frame then have less than a frame to spare, and any lost sync or rejected window makes them late. In `make lock-sweep` on the model the late runs are 12 of 300 random-start runs of variant S against 5 with phase lock taken from the score alone, 1 of 90 with the extreme asymmetry against 1, 6 of 150 random-start runs of variant A against 2 and 1 of 90 with the extreme asymmetry against 0. With the first sync after the enable wiped out, 75 of 150 runs of variant S (6 not locked at 16,000 bits) and 45 of 150 of variant A (2 not locked) are late, against 46 and 21. In some of these the first search window accepts a data pair in place of the lost sync, and the first tracking window, the two-frame window and a new search window pass before the fine event. A search that runs on beside the tracking windows until frequency lock cut the late runs of variant S from 8 to 4 of 300 in a model trial on another draw of start points, did not help variant A, and was not taken. The testbench runs that miss the bound are listed below. None of them slips under the reported lock.
-- `test-lock_1200` waives `lock_1200 seed=409 ppm=+40000 check=lock_time`, `lock_1200 seed=409 ppm=+40000 check=nolock_beats` and `lock_1200 seed=409 ppm=+40000 check=slip_watch`. Seed 409 at +4% first locks at bit 9,854. Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The late lock also fails the NOLOCK and slip-watch checks of that run.
-- `test-lock_lost_sync` waives `lock_lost_sync seed=1600 ppm=-40000 check=lock_time`, `lock_lost_sync seed=1600 ppm=-40000 check=nolock_beats`, `lock_lost_sync seed=1600 ppm=-40000 check=slip_watch`, `lock_lost_sync seed=1601 ppm=+40000 check=lock_time`, `lock_lost_sync seed=1601 ppm=+40000 check=nolock_beats`, `lock_lost_sync seed=1601 ppm=+40000 check=slip_watch`, `lock_lost_sync seed=1604 ppm=-40000 check=lock_time`, `lock_lost_sync seed=1604 ppm=-40000 check=nolock_beats`, `lock_lost_sync seed=1604 ppm=-40000 check=slip_watch`, `lock_lost_sync seed=1609 ppm=-40000 check=lock_time`, `lock_lost_sync seed=1609 ppm=-40000 check=nolock_beats`, `lock_lost_sync seed=1609 ppm=+40000 check=lock_time`, `lock_lost_sync seed=1609 ppm=+40000 check=nolock_beats` and `lock_lost_sync seed=1609 ppm=+40000 check=slip_watch`. With the second sync of the run wiped out, the fine event comes from the two-frame window and the reported lock from the sync after it, so five of 20 runs first lock between bits 8,175 and 9,913.
-- `test-lock_random_start` waives `lock_random_start seed=1709 ppm=+40000 check=lock_time`, `lock_random_start seed=1709 ppm=+40000 check=nolock_beats` and `lock_random_start seed=1709 ppm=+40000 check=slip_watch`. Seed 1709 at +4% loses its first tracking window to the margin (design review R36) and first locks at bit 9,274.
-- `test-lock_slip_random` waives `lock_slip_random-seed12704-start966081842fs-plus4 check=lock-time`. Seed 12704 at 1.6 Gbit/s +4% (DCO_INIT 15000, enable at edge 38) no longer slips, but its first tracking window accepts the 8T-9T pair one run before the sync, the next sync shows the growth, and both flags hold only from bit 12,291.
-- `test-lock_guard` waives `lock_guard-seed127013-start1432292400fs-minus4 check=lock-time`, `lock_guard-seed12704-start966081842fs-plus4 check=lock-time`, `lock_guard-seed11300-start334949294fs-minus4 check=lock-time` and `lock_guard-seed11301-start1627477185fs-minus4 check=lock-time`. These runs slipped under set flags before phase lock was reported from the held sync, and no longer slip. They lock at bits 12,153 (seed 127013, first sync wiped), 12,227 (seed 12704, as above), 11,378 (seed 11300, wiped) and 8,035 (seed 11301, wiped).
-- `test-va_lock_guard` waives `va_lock_guard-seed111070-start1043269164fs-plus4 check=lock-time`, `va_lock_guard-seed37116-start964381705fs-minus4 check=lock-time` and `va_lock_guard-seed9701-start1217505963fs-minus4 check=lock-time`. Seeds 111070 (1.2 Gbit/s +4%) and 37116 (1.55 Gbit/s -4%, first sync wiped) slipped 6 and 46 bits under set flags before, and now lock at bits 8,661 and 10,471 without a slip. Seed 9701 (1.55 Gbit/s -4%, wiped) locks at bit 8,166.
-- `test-va_lock_lost_sync` waives `va_lock_lost_sync seed=5505 ppm=-40000 check=lock_time`, `va_lock_lost_sync seed=5505 ppm=-40000 check=nolock_beats`, `va_lock_lost_sync seed=5505 ppm=-40000 check=slip_watch`, `va_lock_lost_sync seed=5508 ppm=+40000 check=lock_time`, `va_lock_lost_sync seed=5508 ppm=+40000 check=nolock_beats`, `va_lock_lost_sync seed=5509 ppm=-40000 check=lock_time`, `va_lock_lost_sync seed=5509 ppm=-40000 check=nolock_beats`, `va_lock_lost_sync seed=5509 ppm=+40000 check=lock_time` and `va_lock_lost_sync seed=5509 ppm=+40000 check=nolock_beats`. With the second sync wiped out, four of 20 runs first lock between bits 8,144 and 8,913.
-- `test-va_lock_random_start` waives `va_lock_random_start seed=5604 ppm=+40000 check=lock_time` and `va_lock_random_start seed=5604 ppm=+40000 check=nolock_beats`. Seed 5604 at +4% loses its first tracking window to the margin and first locks at bit 8,177.
-- `test-va_lock_slip_wiped` waives `va_lock_slip_wiped-seed9000-start2389752452fs-minus4 check=lock-time` and `va_lock_slip_wiped-seed9002-start2368107697fs-minus4 check=lock-time`. With the first sync after the enable wiped out at 0.8 Gbit/s -4% (NCO_INIT 0x8000), seeds 9000 and 9002 lock at bits 8,108 and 10,021 without a slip.
-- `test-model-targets` waives `dv/agmodel/tests/test_model_lock_cases.py::test_target_lock_cases_a[rate=1200-seed=5604-ppm=40000] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_a[va_lock_lost_sync-seed5505-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30019-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30110-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed33040-minus4-dropout] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_1550-seed37116-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_s[wiped_1200-seed127013-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_s[lock_sweep_800-seed111189-plus4] check=lock_slips`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_s[random_start_1600-seed8359-plus4] check=lock_slips` and `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_a[sweep_1200-seed111070-plus4] check=lock_time`. These are the model twins of the late testbench runs above, the wiped-sync cases of variant A and the two runs of variant S that slip under the reported lock (first item).
-- The first lock of seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) comes at bit 9,855, without a slip. The test bounds only the relock after the blank, so it passes.
+- Release 1.0 is not declared, because lock within 8,000 channel bits is still missed in some runs of both variants. Phase lock is reported at the end of the second passing score block after the fine event, so a run that loses no frame locks by about bit 5,200, and each lost sync or rejected window costs a frame. Two such losses, or one in a run whose first sync comes late in the frame, make a run late. In `make lock-sweep` on the model the late runs are 8 of 300 random-start runs of variant S and 2 of 150 of variant A, and 1 of 90 in each variant with the extreme asymmetry. With the first sync after the enable wiped out, 57 of 150 runs of variant S (6 not locked at 16,000 bits) and 31 of 150 of variant A (1 not locked) are late. In many of these the first search window accepts a data pair in place of the lost sync, and the first tracking window, the two-frame window and a new search window pass before the fine event (design review R63). Dropping such a reference at its first tracking window cut the wiped late runs to 38 and 23 of 150, but with the second sync of the run wiped out it made 108 and 104 of 150 model runs late against 22 and 17, so it is not used. The other late runs lose frames to a tie or the margin, to a cross-window candidate one run off, or to a data pair taken as the first reference. No run of the sweep, no named model case and no testbench run slips under the reported phase lock. The testbench runs that miss the bound are listed below.
+- The variant A slip guard (`test-va_lock_slip_guard`) has no planned run and was not seen to fail on the rules before the settled score blocks. We found no variant A run that slips on those rules in about 1,600 random-start model runs, so the test cannot show the variant A slip that the settled blocks end, and it guards the present rules only.
+- `test-lock_1200` waives `lock_1200 seed=409 ppm=+40000 check=lock_time`, `lock_1200 seed=409 ppm=+40000 check=nolock_beats` and `lock_1200 seed=409 ppm=+40000 check=slip_watch`. Seed 409 at +4% first locks at bit 9,450. Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The late lock also fails the NOLOCK and slip-watch checks of that run.
+- `test-lock_1600` waives `lock_1600 seed=304 ppm=+40000 check=lock_time`, `lock_1600 seed=304 ppm=+40000 check=nolock_beats` and `lock_1600 seed=304 ppm=+40000 check=slip_watch`. Seed 304 at +4% first locks at bit 8,239. We did not trace its lost frame.
+- `test-lock_800` waives `lock_800 seed=518 ppm=+40000 check=lock_time`, `lock_800 seed=518 ppm=+40000 check=nolock_beats` and `lock_800 seed=518 ppm=+40000 check=slip_watch`. Seed 518 at +4% first locks at bit 8,239. We did not trace its lost frame.
+- `test-lock_lost_sync` waives `lock_lost_sync seed=1600 ppm=-40000 check=lock_time`, `lock_lost_sync seed=1600 ppm=-40000 check=nolock_beats` and `lock_lost_sync seed=1600 ppm=-40000 check=slip_watch`. With the second sync of the run wiped out, the fine event comes from the two-frame window a frame later, and seed 1600 at -4% first locks at bit 8,569.
+- `test-lock_random_start` waives `lock_random_start seed=1709 ppm=+40000 check=lock_time`, `lock_random_start seed=1709 ppm=+40000 check=nolock_beats` and `lock_random_start seed=1709 ppm=+40000 check=slip_watch`. Seed 1709 at +4% loses its first tracking window to the margin (design review R36) and first locks at bit 8,450.
+- `test-va_lock_random_start` waives `va_lock_random_start seed=5604 ppm=+40000 check=lock_time`. Seed 5604 at +4% loses its first tracking window to the margin and first locks at bit 8,077.
+- `test-lock_slip_random` waives `lock_slip_random-seed12704-start966081842fs-plus4 check=lock-time`. Seed 12704 at 1.6 Gbit/s +4% (DCO_INIT 15000, enable at edge 38) does not slip, but its first tracking window accepts the 8T-9T pair one run before the sync, the next sync shows the growth, and both flags hold only from bit 9,346.
+- `test-lock_guard` waives `lock_guard-seed127013-start1432292400fs-minus4 check=lock-time`, `lock_guard-seed516-start0fs-minus4 check=lock-time`, `lock_guard-seed12704-start966081842fs-plus4 check=lock-time` and `lock_guard-seed11300-start334949294fs-minus4 check=lock-time`. These runs slipped under set flags when a single passing score block could set phase lock, and none slips now. Both flags hold from bits 11,678 (seed 127013, first sync wiped), 8,160 (seed 516), 9,430 (seed 12704, as above) and 10,930 (seed 11300, wiped).
+- `test-va_lock_guard` waives `va_lock_guard-seed37116-start964381705fs-minus4 check=lock-time`. Seed 37116 (1.55 Gbit/s -4%, first sync wiped) slipped 46 bits under set flags on the earlier rules and now locks at bit 9,698 without a slip.
+- `test-va_lock_slip_wiped` waives `va_lock_slip_wiped-seed9002-start2368107697fs-minus4 check=lock-time`. With the first sync after the enable wiped out at 0.8 Gbit/s -4% (NCO_INIT 0x8000), seed 9002 locks at bit 9,537 without a slip.
+- `test-lock_slip_guard` waives `lock_slip_guard-seed111189-start1891826802fs-plus4 check=lock-time`, `lock_slip_guard-seed220067-start498264144fs-minus4 check=lock-time` and `lock_slip_guard-seed13103-start785709090fs-minus4 check=lock-time`. Seeds 111189 and 220067, which slipped 5 and 1 bits on the earlier rules, and seed 13103 lock at bits 11,404, 9,581 and 8,587 without a slip.
+- `test-va_lock_time_guard` waives `va_lock_time_guard-seed14901-start329542725fs-minus4 check=lock-time`. Seed 14901 locks at bit 9,160 without a slip. We did not trace its lost frame.
+- `test-model-targets` waives `dv/agmodel/tests/test_model_lock_cases.py::test_target_lock_cases_a[rate=1200-seed=5600-ppm=40000] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed516-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30019-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30110-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed33040-minus4-dropout] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_1550-seed37116-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_s[wiped_1200-seed127013-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_s[lock_sweep_800-seed111189-plus4] check=lock_time`, `dv/agmodel/tests/test_model_timing.py::test_target_lock_within_8000_bits[1600-315--40000] check=lock_time` and `dv/agmodel/tests/test_model_variant_a.py::test_target_variant_a_lock_and_timing[1550000000-4803-40000] check=lock_time`. These are model twins of testbench runs that were late when they were found, wiped-sync cases of variant A and model sweep runs, and they lock between bits 8,002 and 11,633 without a slip.
+- Seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) does not lock before its blank at bit 12,000 and first locks after it, at bit 16,411, without a slip. The test bounds only the relock after the blank, so it passes.
 - Two rules of this release cost some runs time to lock. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later (seeds 1709 and 5604 above). Without the margin, seed 7108 of `test-lock_random_start_1600` locks late instead, because a pair one run off the sync then wins a one-frame window. The reference check of design review R56 rejects a true first sync that noise reads 10 or more eighths long, which costs a frame (model seed 526 at -4%).
 - A tie between neighbouring pairs can still feed the cross-window rule with a pair one run off the sync (design review R49). It needs two exactly equal ranks and was not seen in 245 model runs, and no test reaches it.
 - The two-syncs rule of the search window can still take a window maximum marked by `bnext` as the reference when no candidate of the cross-window rule follows. This was not measured.
