@@ -120,9 +120,9 @@ no wire load. The layout figures are per unit, from `make pnr`.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.104e-2 against 1.088e-2 (1.02x) over 1,004,640 bits, no slip in either | `make ber` |
-| The same with fixed MMSE coefficients and both loops off | for comparison | 1.193e-2 against 1.175e-2 (1.02x), no slip in either | `make ber-fixed` |
-| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.89e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
+| BER at 20 dB after a 32-frame preamble, variant S, adapting from the reset coefficients and ideal levels | within 1.5x of the floating-point twin | 1.094e-2 against 1.088e-2 (1.01x) over 1,004,640 bits, no slip in either | `make ber` |
+| The same with fixed MMSE coefficients and both loops off | for comparison | 1.188e-2 against 1.175e-2 (1.01x), no slip in either | `make ber-fixed` |
+| BER at 20 dB, variant A at 1.55 Gbit/s, adapting from reset | within 1.5x of the twin | 9.96e-3 against 9.83e-3 (1.01x), no slip in either | `make ber-a` |
 | The same at 1.2 Gbit/s | within 1.5x of the twin | 3.78e-3 against 3.63e-3 (1.04x), no slip in either | `make ber-a-1200` |
 | The same at 0.8 Gbit/s | within 1.5x of the twin | 9.73e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 39 of 40 at 1.6 (seed 304 at +4% first locks at bit 8,239), 39 of 40 at 1.2 (seed 409 at +4% at bit 9,450) and 39 of 40 at 0.8 Gbit/s (seed 518 at +4% at bit 8,239), latest first locked beat of the runs in time at bit 7,827. No run slips a bit after its first locked beat | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
@@ -150,9 +150,9 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
-| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 survived `adapt_restart` in a `.ci/run` on this change, because the runs of that test ended before the reported phase lock and nothing adapted. The test now runs past it and kills M33 (`mutants.py run M21 M26 M27 M31 M33`, 5 of 5 rows, three of them renumbered to their moved lines in `ag_tr_sync`) | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 307 s on 8 cores from a clean clone with an empty HOME, nothing else running | `.ci/run` |
-| Wall time of the whole CI run | about 30 minutes | 1,003 s in the same run, every step passing, the ten listed tests failing only on their waived checks, 42 of 42 mutant rows passing | `.ci/run` |
+| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 is killed by `adapt_restart`, which runs past the reported phase lock | `make mutants` |
+| Wall time of `make lint test elab` | about 10 minutes | 302 s on 8 cores from a clean clone with an empty HOME, nothing else running | `.ci/run` |
+| Wall time of the whole CI run | about 30 minutes | 831 s in the same run, every step passing, the 13 listed tests failing only on their waived checks, 42 of 42 mutant rows passing | `.ci/run` |
 
 ## Known issues
 
