@@ -31,7 +31,7 @@ HEADER = (
     "# The waiver column holds eqy or sby where a proof shows the row\n"
     "# equivalent, or the reason of a waiver (two at most). The code column\n"
     "# is the line before the fault, which finds the line again after the\n"
-    "# file has moved.\n"
+    "# file has moved. Rows M45 to M47 were written by hand, not drawn.\n"
     + "\t".join(FIELDS)
     + "\n"
 )
