@@ -1744,6 +1744,7 @@ endclass
 typedef class ag_test_adapt_asym;
 typedef class ag_test_adapt_commit;
 typedef class ag_test_adapt_restart;
+typedef class ag_test_target_saturation;
 typedef class ag_test_status_counters;
 typedef class ag_test_status_snapshot;
 typedef class ag_test_status_quality;
@@ -1780,6 +1781,7 @@ class ag_test_select;
     ag_test_adapt_asym adapt_asym;
     ag_test_adapt_commit adapt_commit;
     ag_test_adapt_restart adapt_restart;
+    ag_test_target_saturation target_saturation;
     ag_test_status_counters status_counters;
     ag_test_status_snapshot status_snapshot;
     ag_test_status_quality status_quality;
@@ -1863,6 +1865,10 @@ class ag_test_select;
       "adapt_restart": begin
         adapt_restart = new(c, a, x, seed);
         return adapt_restart;
+      end
+      "target_saturation": begin
+        target_saturation = new(c, a, x, seed);
+        return target_saturation;
       end
       "status_counters": begin
         status_counters = new(c, a, x, seed);

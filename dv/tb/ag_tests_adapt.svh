@@ -403,3 +403,265 @@ class ag_test_adapt_restart extends ag_test_adapt;
               ));
   endtask
 endclass
+
+// PR TARGET WITH SATURATED IDEAL LEVELS
+// PR(2,4,5,4,2) sums to 17, so the patterns 00000 and 11111 ask for -136
+// and +136 and their ideal levels sit at the limits of the level range.
+// The LMS error of those samples is then taken against the saturated
+// values, every word against the model.
+class ag_test_target_saturation extends ag_test_adapt;
+  localparam logic [31:0] Target = 32'h2_4542;  // taps a to e: 2, 4, 5, 4, 2
+  localparam int ScalePercent = 212;  // MMSE set of PR(1,2,2,2,1), tap sum 8, scaled to 17
+  localparam longint RunBits = 40000;
+  localparam longint FirstSnapshotBit = 2000;  // ahead of phase lock
+  localparam longint SettleBits = 8000;  // start of the true-data count
+  localparam int Snapshots = 5;
+  localparam longint SaturatedFloor = 1000;  // decided samples at each limit, in phase lock
+  localparam longint AdaptedFloor = 1000;  // words whose model coefficients left the loaded set
+
+  int level_of[32];  // level index of a five-bit pattern, -1 with an isolated bit
+  longint unsaturated[AG_NLVL];
+  longint ideal[AG_NLVL];
+  longint loaded[AG_NTAP];
+  int snapshots_compared;
+  bit snapshot_adapted;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("target_saturation", c, a, x, s);
+    env.required_covers = '{
+        "locked_beat",
+        "live_coefficients_adapted",
+        "ideal_level_saturated_low",
+        "ideal_level_saturated_high"
+    };
+  endfunction
+
+  // Ideal levels of the level notes, computed here from the taps. The
+  // patterns are the five-bit values without an isolated inner bit, in
+  // increasing order, bit 0 the newest.
+  function void make_ideal_table();
+    int index;
+    index = 0;
+    for (int value = 0; value < 32; value++) begin
+      bit isolated;
+      isolated = 1'b0;
+      for (int age = 1; age < 4; age++)
+      if (value[age] != value[age-1] && value[age] != value[age+1]) isolated = 1'b1;
+      level_of[value] = -1;
+      if (isolated || index >= AG_NLVL) continue;
+      level_of[value] = index;
+      unsaturated[index] = 0;
+      for (int age = 0; age < 5; age++) begin
+        longint tap;
+        tap = longint'(Target[AG_TAP_W*age+:AG_TAP_W]);
+        unsaturated[index] += value[age] ? tap : -tap;
+      end
+      unsaturated[index] = unsaturated[index] * (64'sd1 <<< AG_LVL_SHIFT);
+      ideal[index] = clamp(unsaturated[index], AG_LW);
+      index++;
+    end
+    env.check(index == AG_NLVL, $sformatf("%0d level patterns, not %0d", index, AG_NLVL));
+  endfunction
+
+  function longint run_edge();
+    return env.frontend.clock_edge - env.scoreboard.run_first_edge[env.scoreboard.run];
+  endfunction
+
+  // One TAKE under traffic. Coefficients and levels of the copy must equal
+  // the model's snapshot of SNAP_WORD, the word that reaches the equalizer
+  // input three edges after its capture.
+  task take_snapshot(string what);
+    logic [31:0] status_before;
+    logic [31:0] status;
+    logic [31:0] copy[AG_NTAP+AG_NLVL];
+    logic [31:0] snap_word;
+    longint first;
+    longint last;
+    longint word;
+    ag_vec_t result;
+    bit ok;
+    int mismatches;
+    env.read_ok(AG_REG_SNAP_STATUS, status_before);
+    first = run_edge();
+    env.write_ok(AG_REG_SNAP_CTRL, 32'h1 << AG_SNAP_TAKE);
+    last   = run_edge();
+    status = status_before;
+    for (int i = 0; i < 40; i++) begin
+      env.read_ok(AG_REG_SNAP_STATUS, status);
+      if (!status[AG_SS_BUSY]) break;
+    end
+    env.check(
+        !status[AG_SS_BUSY] && status[AG_SS_VALID] &&
+                  status[AG_SS_SEQ+:AG_SS_SEQ_W] == status_before[AG_SS_SEQ+:AG_SS_SEQ_W] + 8'd1,
+        $sformatf("%s: SNAP_STATUS %h after a TAKE from %h", what, status, status_before));
+    for (int i = 0; i < AG_NTAP; i++) env.read_ok(AG_REG_SNAP_COEF0 + 12'(4 * i), copy[i]);
+    for (int i = 0; i < AG_NLVL; i++) env.read_ok(AG_REG_SNAP_LEVEL0 + 12'(4 * i), copy[AG_NTAP+i]);
+    env.read_ok(AG_REG_SNAP_WORD, snap_word);
+    word = longint'(snap_word);
+    env.check(word >= first - 2 && word <= last - 3, $sformatf(
+              "%s: SNAP_WORD %0d outside %0d to %0d for a TAKE at run edges %0d to %0d",
+              what,
+              word,
+              first - 2,
+              last - 3,
+              first,
+              last
+              ));
+
+    env.scoreboard.flush();
+    result = ag_py::call("model_status", '{env.scoreboard.model_handle, env.scoreboard.run, word},
+                         ok, "snapshot");
+    if (!ok || result.size() < 1 + AG_NTAP + AG_NLVL || result[0] != 1) begin
+      env.check(1'b0, $sformatf("%s: model has no snapshot of word %0d", what, word));
+      return;
+    end
+    mismatches = 0;
+    for (int i = 0; i < AG_NTAP + AG_NLVL; i++) begin
+      if (copy[i] == 32'(result[1+i])) continue;
+      mismatches++;
+      env.check(1'b0, $sformatf(
+                "%s: word %0d %s%0d reads %h, model %h",
+                what,
+                word,
+                i < AG_NTAP ? "SNAP_COEF" : "SNAP_LEVEL",
+                i < AG_NTAP ? i : i - AG_NTAP,
+                copy[i],
+                result[1+i]
+                ));
+    end
+    if (mismatches > 0) return;
+    snapshots_compared++;
+    for (int i = 0; i < AG_NTAP; i++)
+      if (ag_regs_mirror::signed_field(32'(result[1+i]), AG_COEF_W) != loaded[i])
+        snapshot_adapted = 1'b1;
+    $display("INFO %s: word %0d, coefficients and levels equal the model's", what, word);
+  endtask
+
+  // Decided patterns of the compared beats in phase lock, by level. The
+  // NRZ decisions are rebuilt from the NRZI bits, starting from zero.
+  task count_decided(output longint decided[AG_NLVL], output longint illegal);
+    ag_scoreboard board;
+    int window;
+    longint bits_seen;
+    bit nrz;
+    board = env.scoreboard;
+    foreach (decided[i]) decided[i] = 0;
+    illegal = 0;
+    window = 0;
+    bits_seen = 0;
+    nrz = 1'b0;
+    env.check(board.trace_bits.size() >= RunBits / 4 * 9 / 10, $sformatf(
+              "only %0d beats of the run traced", board.trace_bits.size()));
+    foreach (board.trace_bits[i]) begin
+      if (board.trace_word[i] != i) begin
+        env.check(1'b0, $sformatf("traced beat %0d carries word %0d", i, board.trace_word[i]));
+        return;
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        int level;
+        nrz = nrz ^ board.trace_bits[i][lane];
+        window = ((window << 1) | int'(nrz)) & 31;
+        bits_seen++;
+        if (bits_seen < 5 || board.trace_nolock[i]) continue;
+        level = level_of[window];
+        if (level < 0) begin
+          illegal++;
+          continue;
+        end
+        decided[level]++;
+        if (unsaturated[level] < ideal[level]) ag_cover::hit("ideal_level_saturated_low");
+        if (unsaturated[level] > ideal[level]) ag_cover::hit("ideal_level_saturated_high");
+      end
+    end
+  endtask
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    longint mmse_set[AG_NTAP];
+    longint decided[AG_NLVL];
+    longint illegal;
+    longint low_hits;
+    longint high_hits;
+    bit low_found;
+    bit high_found;
+    env.time_limit_fs = 64'd120_000_000_000;
+    make_ideal_table();
+    low_found  = 1'b0;
+    high_found = 1'b0;
+    for (int i = 0; i < AG_NLVL; i++) begin
+      $display("INFO level %0d: ideal %0d, unsaturated %0d", i, ideal[i], unsaturated[i]);
+      if (unsaturated[i] < ideal[i]) low_found = 1'b1;
+      if (unsaturated[i] > ideal[i]) high_found = 1'b1;
+    end
+    env.check(low_found && high_found, $sformatf(
+              "TARGET %h leaves an ideal level inside the range at one limit", Target));
+
+    // STATIC TARGET AND MATCHING SETS
+    load_mmse_set(1600, mmse_set);
+    env.write_ok(AG_REG_TARGET, Target);
+    env.read_check(AG_REG_TARGET, Target, "TARGET written while disabled");
+    write_coefficients(mmse_set, ScalePercent);
+    for (int i = 0; i < AG_NLVL; i++)
+      env.write_ok(AG_REG_LEVEL0 + 12'(4 * i), 32'(ideal[i]) & 32'hFF);
+    env.write_ok(AG_REG_ADAPT, adapt_value(2, 6, 1'b1, 1'b1));
+    commit_checked(4'b1011, "scaled set, ideal levels and ADAPT while disabled");
+    for (int i = 0; i < AG_NTAP; i++) loaded[i] = committed_coef(i);
+
+    // RUN WITH SNAPSHOTS
+    // The channel runs on past the last snapshot, whose register reads take
+    // some thousand bits.
+    cfg = new(seed, 1600, 0);
+    cfg.snr_mdb = 20000;
+    cfg.nbits = int'(RunBits + 12000);
+    env.sink.mode = AG_READY_ALWAYS;
+    env.scoreboard.analysis_on = 1'b1;
+    env.scoreboard.clear_analysis(SettleBits * cfg.bit_fs());
+    env.scoreboard.start_trace();
+    env.start_run(cfg, dco_code(1600));
+    for (int i = 0; i < Snapshots; i++) begin
+      longint bit_index;
+      bit_index = FirstSnapshotBit + i * (RunBits - FirstSnapshotBit) / (Snapshots - 1);
+      while (env.frontend.channel_time_fs() < bit_index * cfg.bit_fs()) env.wait_edges(64);
+      take_snapshot($sformatf("snapshot at bit %0d", bit_index));
+    end
+    stop_run();
+    env.scoreboard.flush();
+    env.scoreboard.count_true_errors();
+    env.scoreboard.analysis_on = 1'b0;
+    $display("INFO %s: %0d errors in %0d bits against the true data, %0d slips", cfg.describe(),
+             env.scoreboard.bit_errors, env.scoreboard.bits_counted, env.scoreboard.slips);
+
+    // COMPARISONS MADE
+    env.check(env.scoreboard.checked_beats >= RunBits / 4 * 9 / 10, $sformatf(
+              "only %0d beats compared with the model", env.scoreboard.checked_beats));
+    env.check(
+        env.live.coef.compared >= RunBits / 4 * 9 / 10 &&
+                  env.live.levels.compared >= RunBits / 4 * 9 / 10,
+        $sformatf(
+        "only %0d coefficient and %0d level words compared with the model",
+        env.live.coef.compared,
+        env.live.levels.compared
+        ));
+    env.check(snapshots_compared == Snapshots, $sformatf(
+              "%0d of %0d snapshots matched the model", snapshots_compared, Snapshots));
+
+    // SATURATED LEVELS EXERCISED
+    env.check(env.live.coef.moved >= AdaptedFloor, $sformatf(
+              "model coefficients left the loaded set in %0d words only", env.live.coef.moved));
+    env.check(snapshot_adapted, "no snapshot of the model shows adapted coefficients");
+    count_decided(decided, illegal);
+    low_hits  = 0;
+    high_hits = 0;
+    for (int i = 0; i < AG_NLVL; i++) begin
+      $display("INFO level %0d: decided %0d times in phase lock", i, decided[i]);
+      if (unsaturated[i] < ideal[i]) low_hits += decided[i];
+      if (unsaturated[i] > ideal[i]) high_hits += decided[i];
+    end
+    env.check(illegal == 0, $sformatf("%0d decided patterns hold an isolated bit", illegal));
+    env.check(low_hits >= SaturatedFloor && high_hits >= SaturatedFloor, $sformatf(
+              "patterns at the saturated ideal levels decided %0d (low) and %0d (high) times",
+              low_hits,
+              high_hits
+              ));
+  endtask
+endclass

@@ -47,7 +47,7 @@ TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_l
 	lock_random_start lock_random_start_1600 lock_asym lock_after_blank lock_cross_window \
 	lock_d3 lock_slip_random lock_guard lock_slip_guard lock_time_guard \
 	timing_rms latency backpressure commit blank asym reset apb_errors apb_reset_race \
-	adapt_asym adapt_commit adapt_restart \
+	adapt_asym adapt_commit adapt_restart target_saturation \
 	status_counters status_snapshot status_quality status_reset \
 	cov_slip cov_config cov_commit_groups cov_loop_gains
 
@@ -126,6 +126,7 @@ TB_SEED_lock_time_guard := 139
 TB_SEED_adapt_asym := 21
 TB_SEED_adapt_commit := 22
 TB_SEED_adapt_restart := 23
+TB_SEED_target_saturation := 25
 TB_SEED_status_counters := 31
 TB_SEED_status_snapshot := 32
 TB_SEED_status_quality := 33
