@@ -383,6 +383,20 @@ Every run starts the design's registers from random values
        disabled (LMS off in the next run), and ``rst_n`` in the run
        followed by a run from the reset values. The first words of every
        run must equal the committed sets as written.
+   * - ``target_saturation``
+     - TARGET PR(2,4,5,4,2), written while disabled. Its tap sum of 17
+       asks for -136 and 136 on the patterns 00000 and 11111, so their
+       ideal levels are clamped to -128 and 127. The MMSE set is scaled by
+       2.12 and the levels start at the ideal levels, which the testbench
+       computes from the level notes. One 40,000-bit run at 20 dB and
+       0 ppm adapts with MU 2 and LEVEL 6, ``tready`` high. Five
+       snapshots, the first ahead of phase lock, must hold the model's
+       coefficients and levels of SNAP_WORD. At least 90% of the run's
+       beats and live sets must have been compared, the model's
+       coefficients must differ from the loaded set in at least 1,000
+       words, and each of the two patterns must be decided at least 1,000
+       times in phase lock, counted on the NRZ bits rebuilt from the
+       compared beats.
    * - ``ber``
      - Four parallel jobs, each a preamble of 32 frames and then 130
        counted frames (about 250,000 bits), a little over a million bits in
@@ -454,6 +468,10 @@ Where two outcomes are both legal, either one is enough.
        ``live_coefficients_frozen_by_defect``,
        ``live_levels_frozen_by_defect``
      - ``adapt_commit``
+   * - ``ideal_level_saturated_low``, ``ideal_level_saturated_high`` (a
+       sample decided in phase lock whose ideal level is clamped to -128 or
+       127)
+     - ``target_saturation``
    * - ``live_coefficients_reloaded_at_lock_fall``,
        ``live_levels_reloaded_at_lock_fall``
      - ``slip``

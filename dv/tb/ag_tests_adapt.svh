@@ -441,14 +441,18 @@ class ag_test_target_saturation extends ag_test_adapt;
   // increasing order, bit 0 the newest.
   function void make_ideal_table();
     int index;
+    int patterns;
     index = 0;
+    patterns = 0;
     for (int value = 0; value < 32; value++) begin
       bit isolated;
       isolated = 1'b0;
       for (int age = 1; age < 4; age++)
       if (value[age] != value[age-1] && value[age] != value[age+1]) isolated = 1'b1;
       level_of[value] = -1;
-      if (isolated || index >= AG_NLVL) continue;
+      if (isolated) continue;
+      patterns++;
+      if (index >= AG_NLVL) continue;
       level_of[value] = index;
       unsaturated[index] = 0;
       for (int age = 0; age < 5; age++) begin
@@ -460,7 +464,7 @@ class ag_test_target_saturation extends ag_test_adapt;
       ideal[index] = clamp(unsaturated[index], AG_LW);
       index++;
     end
-    env.check(index == AG_NLVL, $sformatf("%0d level patterns, not %0d", index, AG_NLVL));
+    env.check(patterns == AG_NLVL, $sformatf("%0d level patterns, not %0d", patterns, AG_NLVL));
   endfunction
 
   function longint run_edge();
