@@ -333,6 +333,58 @@ def model_status(args, text=""):
     raise ValueError("unknown status query %r" % text)
 
 
+# REGISTER MAP
+
+_WORD_ADDRESSES = range(0, 0x1000, 4)
+
+
+def reg_map(args, text=""):
+    """Variant. Returns three values per mapped register in address order:
+    the address, 1 if a write of zero with every strobe ends without an
+    error after reset, and the mask of the data bits that each raise
+    CTRL.ENABLE when written alone after reset. A run needs the data path,
+    which the register model lacks, so the testbench keeps those bits low."""
+    regs = _module("regs")
+    result = []
+    for address in _WORD_ADDRESSES:
+        if regs.register_name(address) is None:
+            continue
+        writable = regs.Registers(args[0]).write(address, 0) == 0
+        start_bits = 0
+        for bit in range(32 if writable else 0):
+            model = regs.Registers(args[0])
+            if model.write(address, 1 << bit) == 0 and model.enable:
+                start_bits |= 1 << bit
+        result.extend((address, int(writable), start_bits))
+    return result
+
+
+def reg_sequence(args, text=""):
+    """Variant, then four values per APB access: write, address, data,
+    strobe. Performs the accesses in order on a register model just out of
+    reset with the block disabled, and returns prdata and pslverr of each.
+    A write returns zero data. An access that would start a run is
+    refused."""
+    regs = _module("regs")
+    fields = args[1:]
+    if len(fields) % 4:
+        raise ValueError("%d values do not make whole accesses" % len(fields))
+    model = regs.Registers(args[0])
+    result = []
+    for index in range(0, len(fields), 4):
+        write, address, data, strobe = fields[index : index + 4]
+        if not write:
+            result.extend(model.read(address))
+            continue
+        error = model.write(address, data & 0xFFFFFFFF, strobe & 0xF)
+        if model.enable:
+            raise ValueError(
+                "access %d writes %08x to %03x and starts a run" % (index // 4, data, address)
+            )
+        result.extend((0, error))
+    return result
+
+
 # LEVEL TARGETS
 
 
