@@ -1501,6 +1501,251 @@ class ag_test_apb_errors extends ag_test;
   endtask
 endclass
 
+// REGISTER MAP AGAINST THE REGISTER MODEL
+// Addresses, responses and read data all come from the model through the
+// bridge, so a fault in the register header cannot move the expectation
+// along with the design.
+typedef struct {
+  bit          write;
+  logic [11:0] address;
+  logic [31:0] data;
+  logic [3:0]  strobe;
+} ag_reg_access_t;
+
+class ag_test_regmap extends ag_test;
+  localparam int MapWords = 1024;
+  localparam int Offsets = 3;  // misaligned byte offsets of a word
+  localparam int Patterns = 3;  // all ones, all zeros, a random word
+  localparam int StrobeKinds = 2;  // every byte, random bytes
+
+  ag_rng                 rng;
+  logic           [11:0] mapped          [$];
+  logic           [11:0] writable        [$];
+  logic           [31:0] start_bits[int];
+  bit                    in_map[int];
+  ag_reg_access_t        accesses        [$];
+  string                 pass_names      [$];
+  int                    pass_first      [$];
+  longint                pass_compared   [$];
+  longint                pass_mismatches [$];
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name);
+    super.new(test_name, c, a, x, s);
+    rng = new(64'(s) * 7 + 5);
+    env.required_covers = '{
+        "regmap_unmapped",
+        "regmap_misaligned",
+        "regmap_write_refused",
+        "regmap_partial_strobe"
+    };
+  endfunction
+
+  function int variant();
+    return ag_build::variant_a() ? 1 : 0;
+  endfunction
+
+  // MAP OF THE MODEL
+  function bit load_map();
+    ag_vec_t result;
+    bit ok;
+    result = ag_py::call("reg_map", '{variant()}, ok);
+    env.check(ok && result.size() > 0 && result.size() % 3 == 0,
+              "register map of the model not available");
+    if (!ok || result.size() == 0 || result.size() % 3 != 0) return 1'b0;
+    for (int i = 0; i < result.size(); i += 3) begin
+      logic [11:0] address;
+      address = 12'(result[i]);
+      mapped.push_back(address);
+      in_map[address] = 1'b1;
+      start_bits[address] = 32'(result[i+2]);
+      if (result[i+1] != 0) writable.push_back(address);
+    end
+    return 1'b1;
+  endfunction
+
+  // SEQUENCE
+  function void add(bit write, logic [11:0] address, logic [31:0] data = '0,
+                    logic [3:0] strobe = 4'h0);
+    ag_reg_access_t access;
+    logic [31:0] held_low;
+    held_low = start_bits.exists(address & 12'hFFC) ? start_bits[address&12'hFFC] : '0;
+    access.write = write;
+    access.address = address;
+    access.data = write ? data & ~held_low : '0;
+    access.strobe = write ? strobe : 4'h0;
+    accesses.push_back(access);
+  endfunction
+
+  function void start_pass(string what);
+    pass_names.push_back(what);
+    pass_first.push_back(accesses.size());
+    pass_compared.push_back(0);
+    pass_mismatches.push_back(0);
+  endfunction
+
+  function void plan();
+    start_pass("reset map");
+    for (int i = 0; i < MapWords; i++) add(1'b0, 12'(4 * i));
+
+    start_pass("misaligned");
+    foreach (mapped[i]) begin
+      for (int offset = 1; offset <= Offsets; offset++) begin
+        add(1'b0, mapped[i] + 12'(offset));
+        add(1'b1, mapped[i] + 12'(offset), 32'(rng.next()), 4'hF);
+      end
+      add(1'b0, mapped[i]);
+    end
+
+    // Each round visits every register in an order of its own, so commands,
+    // W1C bits and the snapshot copy meet different states. The model
+    // refuses the writes of status registers.
+    start_pass("patterns");
+    for (int pattern = 0; pattern < Patterns; pattern++)
+    for (int kind = 0; kind < StrobeKinds; kind++) begin
+      logic [11:0] order[$];
+      order = mapped;
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int j;
+        logic [11:0] swap;
+        j = int'(rng.below(i + 1));
+        swap = order[i];
+        order[i] = order[j];
+        order[j] = swap;
+      end
+      foreach (order[i]) begin
+        logic [31:0] data;
+        data = (pattern == 0) ? '1 : (pattern == 1) ? '0 : 32'(rng.next());
+        add(1'b1, order[i], data, (kind == 0) ? 4'hF : 4'(rng.below(16)));
+        add(1'b0, order[i]);
+      end
+    end
+
+    start_pass("final map");
+    for (int i = 0; i < MapWords; i++) add(1'b0, 12'(4 * i));
+  endfunction
+
+  function int pass_of(int index);
+    int pass;
+    pass = 0;
+    while (pass + 1 < pass_first.size() && index >= pass_first[pass+1]) pass++;
+    return pass;
+  endfunction
+
+  task wait_ready();
+    logic [31:0] value;
+    ag_apb_status_e status;
+    for (int i = 0; i < 50; i++) begin
+      env.read(mapped[0], value, status);
+      if (status == AG_APB_OK) return;
+    end
+    env.check(1'b0, "the bridge never saw the core ready after reset");
+  endtask
+
+  // COMPARISON, access by access
+  task perform(ag_vec_t expected);
+    foreach (accesses[i]) begin
+      ag_reg_access_t access;
+      ag_apb_status_e status;
+      logic [31:0] data;
+      logic [31:0] expected_data;
+      bit expected_error;
+      ag_apb_status_e expected_status;
+      int pass;
+      string what;
+      access = accesses[i];
+      expected_data = 32'(expected[2*i]);
+      expected_error = expected[2*i+1] != 0;
+      expected_status = expected_error ? AG_APB_SLVERR : AG_APB_OK;
+      pass = pass_of(i);
+      data = '0;
+      if (access.write) env.write(access.address, access.data, status, access.strobe);
+      else env.read(access.address, data, status);
+      pass_compared[pass]++;
+      if (status != expected_status || data != expected_data) begin
+        pass_mismatches[pass]++;
+        if (access.write)
+          what = $sformatf(
+              "write of %h to %h strobe %b", access.data, access.address, access.strobe
+          );
+        else what = $sformatf("read at %h", access.address);
+        env.check(1'b0, $sformatf(
+                  "%s, access %0d: %s ended %s with %h, the model gives %s with %h",
+                  pass_names[pass],
+                  i,
+                  what,
+                  status.name(),
+                  data,
+                  expected_status.name(),
+                  expected_data
+                  ));
+        continue;
+      end
+      env.checks++;
+
+      // OUTCOMES REACHED
+      if (expected_error && access.address[1:0] != 2'b00) ag_cover::hit("regmap_misaligned");
+      else if (expected_error && !in_map.exists(access.address)) ag_cover::hit("regmap_unmapped");
+      else if (expected_error && access.write) ag_cover::hit("regmap_write_refused");
+      if (!expected_error && access.write && access.strobe != 4'h0 && access.strobe != 4'hF)
+        ag_cover::hit("regmap_partial_strobe");
+    end
+  endtask
+
+  virtual task body();
+    ag_vec_t args;
+    ag_vec_t expected;
+    bit ok;
+    longint total;
+    longint compared;
+    env.time_limit_fs = 64'd2_000_000_000_000;
+    env.check(ag_build::variant_a() == (name.substr(0, 2) == "va_"), $sformatf(
+              "%s runs on the binary of the other variant", name));
+    if (!load_map()) return;
+    plan();
+    total = 2 * MapWords + (2 * Offsets + 1 + 2 * Patterns * StrobeKinds) * mapped.size();
+
+    // EXPECTED OUTCOMES of the whole sequence
+    args  = '{variant()};
+    foreach (accesses[i]) begin
+      args.push_back(accesses[i].write);
+      args.push_back(accesses[i].address);
+      args.push_back(accesses[i].data);
+      args.push_back(accesses[i].strobe);
+    end
+    expected = ag_py::call("reg_sequence", args, ok);
+    env.check(
+        ok && expected.size() == 2 * accesses.size(), $sformatf(
+        "register model answered %0d values for %0d accesses", expected.size(), accesses.size()));
+    if (!ok || expected.size() != 2 * accesses.size()) return;
+
+    wait_ready();
+    perform(expected);
+
+    // Every planned access must have been compared.
+    compared = 0;
+    foreach (pass_compared[i]) begin
+      compared += pass_compared[i];
+      $display("INFO %s: %s, %0d accesses compared, %0d mismatches", name, pass_names[i],
+               pass_compared[i], pass_mismatches[i]);
+    end
+    env.check(compared == total && accesses.size() == total, $sformatf(
+              "%0d accesses compared of %0d planned, %0d expected for %0d mapped and %0d writable",
+              compared,
+              accesses.size(),
+              total,
+              mapped.size(),
+              writable.size()
+              ));
+    env.check(
+        pass_compared[0] == MapWords && pass_compared[3] == MapWords, $sformatf(
+        "map reads compared %0d and %0d, not %0d each", pass_compared[0], pass_compared[3], MapWords
+        ));
+    env.check(writable.size() > 0 && writable.size() < mapped.size(), $sformatf(
+              "model map has %0d registers, %0d writable", mapped.size(), writable.size()));
+  endtask
+endclass
+
 // CORE RESET AGAINST THE APB ANSWER
 // clk runs at 2.35 ns rising at 1,175 + 2,350k ps, and pclk at 100 MHz
 // rises at 4,575 + 10,000k ps until its frequency first changes.
@@ -1776,6 +2021,7 @@ class ag_test_select;
     ag_test_reset reset;
     ag_test_apb_errors apb_errors;
     ag_test_apb_reset_race apb_reset_race;
+    ag_test_regmap regmap;
     ag_test_ber ber;
     ag_test_adapt_asym adapt_asym;
     ag_test_adapt_commit adapt_commit;
@@ -1847,6 +2093,10 @@ class ag_test_select;
       "apb_reset_race": begin
         apb_reset_race = new(c, a, x, seed);
         return apb_reset_race;
+      end
+      "regmap", "va_regmap": begin
+        regmap = new(c, a, x, seed, test_name());
+        return regmap;
       end
       "ber": begin
         ber = new(c, a, x, seed);
