@@ -307,6 +307,22 @@ Every run starts the design's registers from random values
        leaves INT_ENABLE at zero or succeeds and leaves the written value.
        ``ap_rdata_stable_while_sampled`` and ``ap_ready_when_idle`` hold
        throughout.
+   * - ``regmap``
+     - The APB map of the block, disabled and without traffic, against
+       the register model of ``dv/agmodel``. Every word address from 0x000
+       to 0xFFC is read after reset. Every mapped register is then read
+       and written at byte offsets 1 to 3 and read back. Six rounds follow,
+       each over every mapped register in an order of its own, writing all
+       ones, all zeros or a random word, with every byte strobe or with
+       random strobes, and reading each register back. Commands, W1C bits,
+       counters and the snapshot copy take part, but no write sets
+       CTRL.ENABLE. The whole map is read again at the end. The model
+       performs the same sequence through the bridge and gives
+       ``prdata`` and ``pslverr`` of every access, which must match. The
+       addresses, the writable registers and every expected value come
+       from the model, never from the register header of the design. The
+       number of compared accesses must equal the number planned for the
+       model's map.
    * - ``status_counters``
      - CNT_CLEAR of selected counters, a strobed counter write, COMMIT while
        disabled. A 7,000-bit blank burst after lock: CNT_DEFECT,
@@ -439,6 +455,12 @@ Where two outcomes are both legal, either one is enough.
    * - ``apb_reset_race_read_ok``, ``apb_reset_race_read_error``,
        ``apb_reset_race_write_ok``, ``apb_reset_race_write_error``
      - ``apb_reset_race``
+   * - ``regmap_unmapped``, ``regmap_misaligned``,
+       ``regmap_write_refused`` (an access to an unmapped or misaligned
+       address, or a write of a status register, ends with ``pslverr`` as
+       the model predicts), ``regmap_partial_strobe`` (a write with some
+       but not all byte strobes high completes as the model predicts)
+     - ``regmap``, ``va_regmap``
    * - ``stall_cycle``
      - ``e2e_random``, ``latency``, ``backpressure``, ``commit``, ``reset``,
        ``adapt_commit``, ``adapt_restart``
@@ -664,6 +686,9 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        ``clear_during_increments`` and ``write_during_increments`` of that
        run, and ``snapshot_edge_timed``, because the specification states
        the completion edge of a snapshot for variant S only.
+   * - ``va_regmap``
+     - ``regmap`` on the variant A binary, where HWCFG.VARIANT reads one
+       and a TAKE while disabled copies NCO_INIT.
    * - ``ber-a``
      - Parallel jobs at 1.55 Gbit/s and 20 dB (``BER_A_RATE``), each a
        preamble of 32 frames and then its share of a million counted bits,
