@@ -1086,6 +1086,11 @@ module ag_tr_chk #(
   cover property (@(posedge clk) disable iff (!active)
       sync_word && tr_search_close && cross_rule && !cross_bb && !cross_br);
 
+  cp_cross_window_runner_runner :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_search_close && cross_rule && !cross_bb && !cross_br && !cross_rb &&
+      cross_rr);
+
   // The pair after the best was ineligible when the search window closes
   cp_search_flagged_best :
   cover property (@(posedge clk) disable iff (!active) sync_word && tr_search_close && tr_bnext);
