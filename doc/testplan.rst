@@ -168,6 +168,18 @@ Every run starts the design's registers from random values
        (``cp_cross_window_runner``). The test checks that CTRL.ENABLE rises
        at edge 46, where the model takes the runner-up, then the checks of
        the lock tests.
+   * - ``lock_cross_runner``
+     - One run at 1.2 Gbit/s +4% and 19 dB with the extreme asymmetry of
+       the channel notes, channel seed 530767 from bit 231. DCO_INIT is
+       written before the channel starts, so the DCO runs at the start code
+       from channel edge 0 as in the model case. In each of the first two
+       search windows a data pair far from the sync outranks it, and the
+       runner-up of the second window, its sync, follows the runner-up of
+       the first (``cp_cross_window_runner_runner``). No other combination
+       of the cross-window rule follows there. The test checks that
+       CTRL.ENABLE rises at edge 45, where the model makes this take, then
+       the checks of the lock tests, and that at least 2,300 beats and
+       2,300 DCO words were compared with the model.
    * - ``lock_d3``
      - 1.6 Gbit/s at 20 dB from -4% and +4%, DCO_INIT 15000, reset
        coefficients and ADAPT at its reset value, 16,000 bits, four start
@@ -896,6 +908,8 @@ testbench.
    * - ``ag_lvl_chk``
      - ``live_levels_adapted``, ``live_levels_frozen_by_defect``,
        ``commit_on_saturated_word``, ``live_levels_reloaded_at_lock_fall``
+   * - ``ag_tr_chk``
+     - ``cp_cross_window_runner_runner``, reached by ``lock_cross_runner``
    * - ``ag_interp_chk``
      - ``va_count_down_fill_0`` to ``va_count_down_fill_3``,
        ``va_count_up_fill_0`` to ``va_count_up_fill_3``,
@@ -932,6 +946,11 @@ Decisions
 - The directed run ``lock_cross_window`` is a model case as well, at its
   enable edge, and there the model must also take the runner-up of the
   second search window by the cross-window rule.
+- The directed run ``lock_cross_runner`` is a model case too, at its
+  enable edge. There the cross-window rule of the timing notes must hold
+  for the two runners-up and for no other combination, the model must
+  take that pair with a span outside the dead zone, and the checks of the
+  named cases apply.
 - The fixed bit offset of the interface specification (D = 3) is checked
   on the bit-exact model without an alignment search, in
   ``test_model_centre.py``. 32 lock runs from ±4% (16 per variant, 1.6

@@ -346,6 +346,64 @@ class ag_test_lock_cross_window extends ag_test_lock;
   endtask
 endclass
 
+// CROSS-WINDOW TAKE ON TWO RUNNERS-UP, VARIANT S
+// One run at 1.2 Gbit/s +4% and 19 dB with the extreme asymmetry of the
+// channel notes, from a chosen start point. In each of the first two
+// search windows a data pair far from the sync outranks it, so the sync is
+// the runner-up of both, and the runner-up of the second confirms at once
+// against the runner-up of the first. The windows are placed by the edge
+// that raises adc_en, so the test checks that edge against the one of the
+// model case.
+class ag_test_lock_cross_runner extends ag_test_lock;
+  localparam int unsigned ChannelSeed = 530767;
+  localparam int OffsetPpm = 40000;
+  localparam int StartBit = 231;
+  localparam int SnrMdb = 19000;
+  localparam longint EnableEdge = 45;  // edge of the model case
+  // words up to the end of the checked bits, less room for the enable edge
+  // and the pipeline
+  localparam longint LeastCompared = (ag_lock_plan::LockBits + ag_lock_plan::CheckBits) / 4 - 200;
+  longint enables_before;
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new(c, a, x, s, 1200, "lock_cross_runner");
+  endfunction
+
+  virtual task body();
+    ag_channel_cfg cfg;
+    bit passed;
+    load_mmse(rate_mbps);
+    env.time_limit_fs = 64'd200_000_000_000;
+    cfg = new(ChannelSeed, rate_mbps, OffsetPpm);
+    cfg.start_bit = StartBit;
+    cfg.snr_mdb = SnrMdb;
+    ag_lock_plan::set_asymmetry(cfg, 0);
+    cfg.nbits = cfg.start_bit + lock_bits + check_bits + ag_lock_plan::TailBits;
+
+    // DCO_INIT is written ahead of the channel, because dco_word holds the
+    // reset code of 1.6 GHz until then and the model case runs at the start
+    // code from channel edge 0.
+    env.write_ok(AG_REG_DCO_INIT, 32'(dco_code(rate_mbps)));
+    enables_before = env.in_monitor.enables;
+    scenario_core(cfg, lock_bits, passed);
+    env.check(env.scoreboard.checked_beats >= LeastCompared, $sformatf(
+              "only %0d beats compared with the model", env.scoreboard.checked_beats));
+    env.check(env.scoreboard.checked_dco >= LeastCompared, $sformatf(
+              "only %0d DCO words compared with the model", env.scoreboard.checked_dco));
+    if (!passed) $display("INFO cross-window runner-up scenario failed");
+  endtask
+
+  virtual task run_started(ag_channel_cfg cfg);
+    while (env.in_monitor.enables == enables_before) env.wait_edges(1);
+    env.check(enable_edge() == EnableEdge, $sformatf(
+              "%s: enable at edge %0d, the scenario needs edge %0d",
+              cfg.describe(),
+              enable_edge(),
+              EnableEdge
+              ));
+  endtask
+endclass
+
 // TEST SELECTION
 class ag_test_select_lock;
   static function ag_test create(string name, virtual ag_core_if c, virtual ag_apb_if a,
@@ -357,6 +415,7 @@ class ag_test_select_lock;
     ag_test_va_lock_asym va_asym;
     ag_test_va_lock_after_blank va_after_blank;
     ag_test_lock_cross_window cross_window;
+    ag_test_lock_cross_runner cross_runner;
     ag_test_lock_d3 d3;
     ag_test_lock_slip_random slip_random;
     ag_test_va_lock_slip_wiped slip_wiped;
@@ -383,6 +442,10 @@ class ag_test_select_lock;
       "lock_cross_window": begin
         cross_window = new(c, a, x, seed);
         return cross_window;
+      end
+      "lock_cross_runner": begin
+        cross_runner = new(c, a, x, seed);
+        return cross_runner;
       end
       "va_lock_random_start": begin
         va_random_start = new(c, a, x, seed);

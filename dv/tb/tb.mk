@@ -45,7 +45,7 @@ TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
 	lock_random_start lock_random_start_1600 lock_asym lock_after_blank lock_cross_window \
-	lock_d3 lock_slip_random lock_guard lock_slip_guard lock_time_guard \
+	lock_cross_runner lock_d3 lock_slip_random lock_guard lock_slip_guard lock_time_guard \
 	timing_rms latency backpressure commit blank asym reset apb_errors apb_reset_race \
 	adapt_asym adapt_commit adapt_restart \
 	status_counters status_snapshot status_quality status_reset \
@@ -118,6 +118,7 @@ TB_SEED_lock_random_start_1600 := 71
 TB_SEED_lock_asym := 18
 TB_SEED_lock_after_blank := 19
 TB_SEED_lock_cross_window := 73
+TB_SEED_lock_cross_runner := 77
 TB_SEED_lock_d3 := 81
 TB_SEED_lock_slip_random := 127
 TB_SEED_lock_guard := 113

@@ -101,7 +101,8 @@ def _channel(case, ppm, bits):
     rate = case["rate"] * 1_000_000
     period = ch.bit_period_fs(rate, ppm)
     first = case.get("start_bit", 0)
-    return ch.Channel(frames=(first + bits) // FRAME_BITS + 3, seed=case["seed"], snr_db=20.0, rate=rate,
+    return ch.Channel(frames=(first + bits) // FRAME_BITS + 3, seed=case["seed"],
+                      snr_db=case.get("snr_db", 20.0), rate=rate,
                       ppm=ppm, start_fs=first * period, pairs=case.get("pairs", []),
                       defects=case.get("defects", []), step_bit=case.get("step_bit", 0),
                       step_ppm=case.get("step_ppm", 0),
@@ -373,6 +374,51 @@ def test_target_cross_window_case_takes_the_runner_up(monkeypatch):
     flag, position = lock_trace_s(CROSS_WINDOW_S)
     assert taken, "no cross-window take on the runner-up"
     _check_named(flag, position, CROSS_WINDOW_S)
+
+
+# The testbench run lock_cross_runner. A data pair far from the sync
+# outranks it in each of the first two search windows, and the runner-up of
+# the second, its sync, follows the runner-up of the first.
+CROSS_RUNNER_S = _named("lock_cross_runner-seed530767-plus4", 1200, 530767, 40000, 45, start_bit=231,
+                        snr_db=19.0, mark_asymmetry=EXTREME[0], amplitude_asymmetry=EXTREME[1])
+
+
+def _follows(earlier, earlier_wide, at, total, wide, total_tol):
+    """The cross-window test of the timing notes for one pair of candidates."""
+    span = earlier + 16384 - at - 15456
+    return bool(wide and earlier_wide and at <= 15456 and abs(span) <= 1024
+                and abs(total - 144 - (span >> 7)) <= total_tol)
+
+
+@pytest.mark.target
+def test_target_cross_runner_case_takes_both_runners_up(monkeypatch):
+    taken = []
+    cross_window = TimingLoop._cross_window
+
+    def watched(loop, winner):
+        found = cross_window(loop, winner)
+        if found is not None:
+            window = loop.window
+            current = ((window.best, window.dist, window.wide), (window.rtotal, window.rdist, window.rwide))
+            tol = loop.fields["total_tol"]
+            follows = [_follows(before, before_wide, dist, total, wide, tol)
+                       for total, dist, wide in current for before, before_wide in loop.previous]
+            span = loop.previous[1][0] + 16384 - window.rdist - 15456
+            taken.append((found, follows, bool(winner), (window.rtotal, window.rdist, span),
+                          loop.fields["fine_dead"]))
+        return found
+
+    monkeypatch.setattr(TimingLoop, "_cross_window", watched)
+    flag, position = lock_trace_s(CROSS_RUNNER_S)
+    assert len(taken) == 1, "%d cross-window takes" % len(taken)
+    found, follows, winner, expected, fine_dead = taken[0]
+
+    # only the runner-up after the last runner-up follows, in the order bb, br, rb, rr
+    assert not winner, "the second search window has an accepted winner"
+    assert follows == [False, False, False, True], "combinations that follow: %s" % follows
+    assert found == expected, "take %s, runner-up after the last runner-up %s" % (found, expected)
+    assert abs(found[2]) > 4 * fine_dead, "span %d inside the dead zone" % found[2]
+    _check_named(flag, position, CROSS_RUNNER_S)
 
 
 @pytest.mark.target
