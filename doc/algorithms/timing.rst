@@ -1534,7 +1534,8 @@ for slips from the first beat presented without NOLOCK, and variant A
 counts them on the NCO positions of the model. The last column gives the
 bit at which that first locked beat is presented. It follows the lock by
 the sample-to-bit latency. At 1.55 Gbit/s the +4% runs start the NCO 4%
-slow on a nominal channel.
+slow on a nominal channel. ``test-lock_cross_runner`` runs at 19 dB with
+the extreme asymmetry of the channel notes.
 
 .. list-table::
    :header-rows: 1
@@ -1609,6 +1610,13 @@ slow on a nominal channel.
      - 1
      - 0
      - 7,566
+   * - ``test-lock_cross_runner``
+     - S
+     - 1.2
+     - 1
+     - 1
+     - 0
+     - 6,026
    * - ``test-va_lock_800``
      - A
      - 0.8

@@ -134,6 +134,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | The same with extreme asymmetry, and after a 2,000-bit blank (counted from its end) | every run | In S 8 of 8 with asymmetry (1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.6 Gbit/s), in A 12 of 12 with asymmetry (1.55, 1.2 and 0.8 Gbit/s) and 8 of 8 after the blank (1.2 Gbit/s). In S seed 1903 at +4% does not lock before its blank at bit 12,000 and first locks after it, at bit 16,411, which the test does not bound (known issues) | `make test-lock_asym`, `test-lock_after_blank`, `test-va_lock_asym`, `test-va_lock_after_blank` |
 | The same with the second sync of the run wiped out, ten start points in the frame | every run | 19 of 20 (S, 1.6 Gbit/s, seed 1600 at -4% first locks at bit 8,569), 20 of 20 (A, 1.2 Gbit/s, latest first locked beat at bit 7,922), no slip (known issues) | `make test-lock_lost_sync`, `test-va_lock_lost_sync` |
 | The same from a start point at which the cross-window rule takes the runner-up of the second search window, 1.6 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 7,566 | `make test-lock_cross_window` |
+| The same at 19 dB with the extreme asymmetry, from a start point at which the cross-window rule takes the runner-up of the second search window after the runner-up of the first, 1.2 Gbit/s +4% | every run | 1 of 1 (S), first locked beat at bit 6,026 | `make test-lock_cross_runner` |
 | Phase lock falls after a channel frequency step of +1% or -1% that makes the loop slip, and relocks | within 7,728 bits of the step for either sign (timing notes), relock within 8,000 bits | 8 of 8 in S (1.6 Gbit/s), 10 of 10 in A (1.2 and 1.55 Gbit/s) | `make test-slip`, `test-va_slip` |
 | Steady-state RMS timing error | at most 3% of T | 1.29% at 1.6 Gbit/s (S); 1.30%, 1.66% and 1.74% at 0.8, 1.2 and 1.55 Gbit/s (A) | `make test-timing_rms`, `test-va_timing_rms` |
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
@@ -150,7 +151,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
-| Mutants (42 rows in the table; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 32 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 is killed by `adapt_restart`, which runs past the reported phase lock | `make mutants` |
+| Mutants (45 rows in the table, M45 to M47 written by hand and not drawn; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 35 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 is killed by `adapt_restart`, which runs past the reported phase lock | `make mutants` |
 | Wall time of `make lint test elab` | about 10 minutes | 302 s on 8 cores from a clean clone with an empty HOME, nothing else running | `.ci/run` |
 | Wall time of the whole CI run | about 30 minutes | 831 s in the same run, every step passing, the 13 listed tests failing only on their waived checks, 42 of 42 mutant rows passing | `.ci/run` |
 
@@ -185,5 +186,8 @@ any other failure, and also when a listed check passes.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
+- The testbench takes register addresses, field positions and reset values, and the `tuser` bit positions, from the design's headers (`rtl/include`). Only `test-regmap` and `test-va_regmap` take the register map from the register model. They compare every address, reset value, error response and writable bit with the model, with the block disabled and without traffic, but not what a STATUS, interrupt or `tuser` bit means, so a header fault that moves such a field moves the other tests with the design.
+- With TARGET PR(2,4,5,4,2), whose extreme ideal levels saturate, `test-target_saturation` counts 296 bit errors in 35,944 bits on its seed, and copies of the design with the lower or upper saturation limit moved counted fewer (228 with the lower limit at -512, 202 with the upper at 128). A likely cause is that the equalizer output is clipped at the same limits, so the LMS error of a sample at a saturated level has one sign only. This was measured on one seed, no requirement covers such a target, and the test checks the model match, not the error count.
+- `test-lock_cross_runner` runs at 19 dB, below the 20 dB of the lock target. A model search of 17,200 runs found the cross-window take on two runners-up in 7 runs, all at 18 or 19 dB. The take also needs its enable edge (edge 45, and 9 of the edges 25 to 50 give it), so the test checks that edge and fails when a change to the setup moves it.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - The three `formal-vit` tasks took 237 s, 331 s and 479 s alone, and twice reached their wall-clock limit of 1,200 s each when layouts and synthesis ran beside the CI run, which then fails `make formal`.
