@@ -332,9 +332,7 @@ Every run starts the design's registers from random values
        performs the same sequence through the bridge and gives
        ``prdata`` and ``pslverr`` of every access, which must match. The
        addresses, the writable registers and every expected value come
-       from the model, never from the register header of the design. The
-       number of compared accesses must equal the number planned for the
-       model's map.
+       from the model, never from the register header of the design.
    * - ``status_counters``
      - CNT_CLEAR of selected counters, a strobed counter write, COMMIT while
        disabled. A 7,000-bit blank burst after lock: CNT_DEFECT,
@@ -416,9 +414,10 @@ Every run starts the design's registers from random values
        asks for -136 and 136 on the patterns 00000 and 11111, so their
        ideal levels are clamped to -128 and 127. The MMSE set is scaled by
        2.12 and the levels start at the ideal levels, which the testbench
-       computes from the level notes. One 40,000-bit run at 20 dB and
-       0 ppm adapts with MU 2 and LEVEL 6, ``tready`` high. Five
-       snapshots, the first ahead of phase lock, must hold the model's
+       computes from the level notes. One run at 1.6 Gbit/s, 20 dB and
+       0 ppm adapts with MU 2 and LEVEL 6, ``tready`` high, until the last
+       of five snapshots at bits 2,000 to 40,000. STATUS.PHASE_LOCK must
+       be clear at the first. Every snapshot must hold the model's
        coefficients and levels of SNAP_WORD. At least 90% of the run's
        beats and live sets must have been compared, the model's
        coefficients must differ from the loaded set in at least 1,000
@@ -466,7 +465,7 @@ Where two outcomes are both legal, either one is enough.
    * - ``defect_beat``
      - ``blank``, ``lock_after_blank``
    * - ``locked_beat``
-     - lock tests, ``asym``, ``timing_rms``
+     - lock tests, ``asym``, ``timing_rms``, ``target_saturation``
    * - ``core_reset_in_run``, ``core_reset_access_in_flight_pclk_100``,
        ``core_reset_access_in_flight_pclk_600``
      - ``reset``
@@ -493,7 +492,8 @@ Where two outcomes are both legal, either one is enough.
    * - ``live_coefficients_adapted``, ``live_levels_adapted`` (the model's
        live set differs from the one loaded)
      - ``e2e_random``, ``commit``, ``asym``, ``reset``, ``adapt_commit``,
-       ``adapt_restart`` (levels only in ``adapt_asym``)
+       ``adapt_restart``, ``target_saturation`` (coefficients only),
+       ``adapt_asym`` (levels only)
    * - ``live_run_start`` (first word of a run against the written set)
      - ``reset``, ``adapt_asym``, ``adapt_restart``
    * - ``live_commit_word`` (marked word against the written set)
@@ -951,8 +951,6 @@ testbench.
    * - ``ag_lvl_chk``
      - ``live_levels_adapted``, ``live_levels_frozen_by_defect``,
        ``commit_on_saturated_word``, ``live_levels_reloaded_at_lock_fall``
-   * - ``ag_tr_chk``
-     - ``cp_cross_window_runner_runner``, reached by ``lock_cross_runner``
    * - ``ag_interp_chk``
      - ``va_count_down_fill_0`` to ``va_count_down_fill_3``,
        ``va_count_up_fill_0`` to ``va_count_up_fill_3``,

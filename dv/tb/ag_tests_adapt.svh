@@ -405,15 +405,11 @@ class ag_test_adapt_restart extends ag_test_adapt;
 endclass
 
 // PR TARGET WITH SATURATED IDEAL LEVELS
-// PR(2,4,5,4,2) sums to 17, so the patterns 00000 and 11111 ask for -136
-// and +136 and their ideal levels sit at the limits of the level range.
-// The LMS error of those samples is then taken against the saturated
-// values, every word against the model.
 class ag_test_target_saturation extends ag_test_adapt;
   localparam logic [31:0] Target = 32'h2_4542;  // taps a to e: 2, 4, 5, 4, 2
   localparam int ScalePercent = 212;  // MMSE set of PR(1,2,2,2,1), tap sum 8, scaled to 17
   localparam longint RunBits = 40000;
-  localparam longint FirstSnapshotBit = 2000;  // ahead of phase lock
+  localparam longint FirstSnapshotBit = 2000;
   localparam longint SettleBits = 8000;  // start of the true-data count
   localparam int Snapshots = 5;
   localparam longint SaturatedFloor = 1000;  // decided samples at each limit, in phase lock
@@ -588,6 +584,7 @@ class ag_test_target_saturation extends ag_test_adapt;
     longint high_hits;
     bit low_found;
     bit high_found;
+    logic [31:0] status_value;
     env.time_limit_fs = 64'd120_000_000_000;
     make_ideal_table();
     low_found  = 1'b0;
@@ -626,6 +623,12 @@ class ag_test_target_saturation extends ag_test_adapt;
       longint bit_index;
       bit_index = FirstSnapshotBit + i * (RunBits - FirstSnapshotBit) / (Snapshots - 1);
       while (env.frontend.channel_time_fs() < bit_index * cfg.bit_fs()) env.wait_edges(64);
+      if (i == 0) begin
+        env.read_ok(AG_REG_STATUS, status_value);
+        env.check(
+            !status_value[AG_ST_PHASE_LOCK], $sformatf(
+            "STATUS %h at bit %0d, phase lock before the first snapshot", status_value, bit_index));
+      end
       take_snapshot($sformatf("snapshot at bit %0d", bit_index));
     end
     stop_run();

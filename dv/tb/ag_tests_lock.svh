@@ -347,13 +347,8 @@ class ag_test_lock_cross_window extends ag_test_lock;
 endclass
 
 // CROSS-WINDOW TAKE ON TWO RUNNERS-UP, VARIANT S
-// One run at 1.2 Gbit/s +4% and 19 dB with the extreme asymmetry of the
-// channel notes, from a chosen start point. In each of the first two
-// search windows a data pair far from the sync outranks it, so the sync is
-// the runner-up of both, and the runner-up of the second confirms at once
-// against the runner-up of the first. The windows are placed by the edge
-// that raises adc_en, so the test checks that edge against the one of the
-// model case.
+// The take needs the search windows of the model case, which the enable
+// edge places, so the test checks that edge.
 class ag_test_lock_cross_runner extends ag_test_lock;
   localparam int unsigned ChannelSeed = 530767;
   localparam int OffsetPpm = 40000;

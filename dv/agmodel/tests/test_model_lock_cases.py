@@ -393,10 +393,12 @@ def _follows(earlier, earlier_wide, at, total, wide, total_tol):
 @pytest.mark.target
 def test_target_cross_runner_case_takes_both_runners_up(monkeypatch):
     taken = []
+    closes = []
     cross_window = TimingLoop._cross_window
 
     def watched(loop, winner):
         found = cross_window(loop, winner)
+        closes.append(found)
         if found is not None:
             window = loop.window
             current = ((window.best, window.dist, window.wide), (window.rtotal, window.rdist, window.rwide))
@@ -404,14 +406,19 @@ def test_target_cross_runner_case_takes_both_runners_up(monkeypatch):
             follows = [_follows(before, before_wide, dist, total, wide, tol)
                        for total, dist, wide in current for before, before_wide in loop.previous]
             span = loop.previous[1][0] + 16384 - window.rdist - 15456
+            bests = (window.dist - window.rdist, loop.previous[0][0] - loop.previous[1][0])
             taken.append((found, follows, bool(winner), (window.rtotal, window.rdist, span),
-                          loop.fields["fine_dead"]))
+                          loop.fields["fine_dead"], bests))
         return found
 
     monkeypatch.setattr(TimingLoop, "_cross_window", watched)
     flag, position = lock_trace_s(CROSS_RUNNER_S)
     assert len(taken) == 1, "%d cross-window takes" % len(taken)
-    found, follows, winner, expected, fine_dead = taken[0]
+    found, follows, winner, expected, fine_dead, bests = taken[0]
+
+    # the close of the second search window, each best more than the band from its runner-up
+    assert len(closes) >= 2 and closes[1] is not None, "take not at the second search window"
+    assert all(abs(offset) > 1024 for offset in bests), "best beside the runner-up: %s" % (bests,)
 
     # only the runner-up after the last runner-up follows, in the order bb, br, rb, rr
     assert not winner, "the second search window has an accepted winner"

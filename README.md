@@ -151,7 +151,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Modulo comparison proof at W = 12 | proved | winner, spread and order tasks proved by k-induction, unbounded | `make formal-vit` |
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
-| Mutants (45 rows in the table, M45 to M47 written by hand and not drawn; M03 left it because it did not build, M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 35 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 is killed by `adapt_restart`, which runs past the reported phase lock | `make mutants` |
+| Mutants (45 rows in the table, M45 to M47 written by hand and not drawn, M03 out of it because it did not build and M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 35 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 is killed by `adapt_restart`, which runs past the reported phase lock | `make mutants` |
 | Wall time of `make lint test elab` | about 10 minutes | 302 s on 8 cores from a clean clone with an empty HOME, nothing else running | `.ci/run` |
 | Wall time of the whole CI run | about 30 minutes | 831 s in the same run, every step passing, the 13 listed tests failing only on their waived checks, 42 of 42 mutant rows passing | `.ci/run` |
 
@@ -186,8 +186,8 @@ any other failure, and also when a listed check passes.
 - At 1.55 Gbit/s a channel 4% above the top rate needs a spacing below the 1.0 clamp, so the +4% runs of `test-va_lock_1550` start the NCO 4% slow on a 1.55 Gbit/s channel instead.
 - The coarse 9T frequency error is not applied to the loop, since the spread of the sync pair total at 20 dB (about 2.6%) is close to the 4% offset. Acquisition uses the sync spacing alone.
 - The live coefficient and level probe runs in the variant A status tests only, not in the other variant A tests.
-- The testbench takes register addresses, field positions and reset values, and the `tuser` bit positions, from the design's headers (`rtl/include`). Only `test-regmap` and `test-va_regmap` take the register map from the register model. They compare every address, reset value, error response and writable bit with the model, with the block disabled and without traffic, but not what a STATUS, interrupt or `tuser` bit means, so a header fault that moves such a field moves the other tests with the design.
-- With TARGET PR(2,4,5,4,2), whose extreme ideal levels saturate, `test-target_saturation` counts 296 bit errors in 35,944 bits on its seed, and copies of the design with the lower or upper saturation limit moved counted fewer (228 with the lower limit at -512, 202 with the upper at 128). A likely cause is that the equalizer output is clipped at the same limits, so the LMS error of a sample at a saturated level has one sign only. This was measured on one seed, no requirement covers such a target, and the test checks the model match, not the error count.
-- `test-lock_cross_runner` runs at 19 dB, below the 20 dB of the lock target. A model search of 17,200 runs found the cross-window take on two runners-up in 7 runs, all at 18 or 19 dB. The take also needs its enable edge (edge 45, and 9 of the edges 25 to 50 give it), so the test checks that edge and fails when a change to the setup moves it.
+- The testbench takes register addresses, field positions and reset values, and the `tuser` bit positions, from the design's headers (`rtl/include`). Only `test-regmap` and `test-va_regmap` take the register map from the register model. They compare every address, reset value, error response and writable bit (CTRL.ENABLE is never written as one) with the model, with the block disabled and without traffic, but not what a STATUS, interrupt or `tuser` bit means, so a header fault that moves such a field moves the other tests with the design.
+- With TARGET PR(2,4,5,4,2), whose extreme ideal levels saturate, `test-target_saturation` counts 296 bit errors in 35,944 bits on its seed, and copies of the design with the lower or the upper saturation limit moved made fewer errors on the same seed. A likely cause is that the equalizer output is clipped at the same limits, so the LMS error of a sample at a saturated level has one sign only. Only this seed was measured, no requirement covers such a target, and the test checks the match with the model, not the error count.
+- `test-lock_cross_runner` runs at 19 dB, below the 20 dB of the lock target, because the model runs searched for its case gave the cross-window take on two runners-up only at 18 and 19 dB. The take also needs its enable edge (edge 45), so the test checks that edge and fails when a change to the setup moves it. Of the runs whose coverage data `make coverage` merges, only this one reaches the take.
 - `presetn` must stay low for at least five `clk` periods (interface specification, Resets).
 - The three `formal-vit` tasks took 237 s, 331 s and 479 s alone, and twice reached their wall-clock limit of 1,200 s each when layouts and synthesis ran beside the CI run, which then fails `make formal`.
