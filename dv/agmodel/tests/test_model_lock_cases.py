@@ -101,9 +101,9 @@ def _channel(case, ppm, bits):
     rate = case["rate"] * 1_000_000
     period = ch.bit_period_fs(rate, ppm)
     first = case.get("start_bit", 0)
-    return ch.Channel(frames=(first + bits) // FRAME_BITS + 3, seed=case["seed"],
+    return ch.Channel(frames=int(first + bits) // FRAME_BITS + 3, seed=case["seed"],
                       snr_db=case.get("snr_db", 20.0), rate=rate,
-                      ppm=ppm, start_fs=first * period, pairs=case.get("pairs", []),
+                      ppm=ppm, start_fs=int(first * period), pairs=case.get("pairs", []),
                       defects=case.get("defects", []), step_bit=case.get("step_bit", 0),
                       step_ppm=case.get("step_ppm", 0),
                       mark_asymmetry=case.get("mark_asymmetry", 0.05),
