@@ -244,6 +244,18 @@ Every run starts the design's registers from random values
        -4% from bit 1,709 at edge 28. In the model they locked at bits 8,104 to
        10,254 when phase lock waited for the sync after the score block,
        and at bits 5,054 to 7,108 on the present rules.
+   * - ``lock_slip_planned``
+     - The checks of ``lock_slip_guard`` on four planned runs that fail in
+       the bit-exact model, and three random runs (one plain, one with the
+       first sync wiped out, one with the extreme asymmetry). Every planned
+       run is at 0.8 Gbit/s -4% and the channel starts a whole number of
+       bits plus a part of a bit before edge 0. Seed 111824 from bit 1,813 plus 727,300 fs at edge 35
+       slips under PHASE_LOCK at bit 7,166, and seed 120239 from bit 443
+       plus 123,235 fs at edge 32, first sync wiped out, at bit 7,373.
+       Seed 110093 from bit 1,017 plus 960,250 fs at edge 36 and seed
+       110050 from bit 1,243 plus 179,375 fs at edge 34, first sync wiped
+       out, set both flags for good past bit 8,000. These runs are known
+       failures, and the test passes on their waiver.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -672,6 +684,16 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        locked at bits 8,015 to 8,233 when phase lock waited for the sync
        after the score block, and at bits 5,175 to 7,023 on the present
        rules. The random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
+   * - ``va_lock_slip_planned``
+     - As ``lock_slip_planned`` with NCO_INIT and channel samples as in
+       ``va_lock_guard``, at 1.55 Gbit/s. Seed 213024 at +4% from bit
+       1,623 plus 36,947 fs at edge 37 slips under PHASE_LOCK at bit 7,186
+       and locks late, and seed 215352 at -4% from bit 1,578 plus 130,729
+       fs at edge 31 slips at bit 5,106. Seed 210111 at +4% from bit 862
+       plus 565,252 fs at edge 29 and seed 210023 at -4% from bit 790 plus
+       7,981 fs at edge 42, first sync wiped out, set both flags for good
+       past bit 8,000. These runs are known failures. The random runs are
+       drawn at 0.8, 1.2 or 1.55 Gbit/s.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
        then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655
@@ -1009,7 +1031,8 @@ Decisions
 - The true-bit tests (``lock_d3``, ``va_lock_d3``, ``lock_slip_random``,
   ``va_lock_slip_wiped``, ``lock_guard``, ``va_lock_guard``,
   ``lock_slip_guard``, ``va_lock_slip_guard``, ``lock_time_guard``,
-  ``va_lock_time_guard``) search no alignment, so a run whose equalizer
+  ``va_lock_time_guard``, ``lock_slip_planned``, ``va_lock_slip_planned``)
+  search no alignment, so a run whose equalizer
   settles off centre fails. Each failed check of theirs prints one line,
   ``CHECK-FAIL`` followed by the test, channel seed, start, offset and
   check (for example ``lock_d3-seed8101-start1059962009fs-plus4

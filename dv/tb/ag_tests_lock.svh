@@ -417,6 +417,8 @@ class ag_test_select_lock;
     ag_test_lock_guard guard;
     ag_test_lock_slip_guard slip_guard;
     ag_test_lock_time_guard time_guard;
+    ag_test_lock_slip_planned slip_planned;
+    ag_test_va_lock_slip_planned va_slip_planned;
     case (name)
       "lock_random_start": begin
         random_start = new(c, a, x, seed);
@@ -497,6 +499,14 @@ class ag_test_select_lock;
       "va_lock_time_guard": begin
         time_guard = new(c, a, x, seed, name, 1'b1);
         return time_guard;
+      end
+      "lock_slip_planned": begin
+        slip_planned = new(c, a, x, seed);
+        return slip_planned;
+      end
+      "va_lock_slip_planned": begin
+        va_slip_planned = new(c, a, x, seed);
+        return va_slip_planned;
       end
       default: return null;
     endcase

@@ -90,3 +90,40 @@ class ag_test_lock_time_guard extends ag_test_guarded_lock;
     end
   endtask
 endclass
+
+// KNOWN SLIPS AND LATE LOCKS, VARIANT S
+// Model sweep runs from fractional start points that slip under
+// PHASE_LOCK, or set both flags for good past the lock bound, on a plain
+// channel and with the first sync after word 0 wiped out.
+class ag_test_lock_slip_planned extends ag_test_guarded_lock;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("lock_slip_planned", c, a, x, s, 1'b0);
+  endfunction
+
+  virtual task run_planned_set();
+    // slips under PHASE_LOCK
+    run_planned(111824, 800, -40000, 1813, 727300, 35, 1'b0, 1'b0);
+    run_planned(120239, 800, -40000, 443, 123235, 32, 1'b1, 1'b0);
+    // late lock
+    run_planned(110093, 800, -40000, 1017, 960250, 36, 1'b0, 1'b0);
+    run_planned(110050, 800, -40000, 1243, 179375, 34, 1'b1, 1'b0);
+  endtask
+endclass
+
+// KNOWN SLIPS AND LATE LOCKS, VARIANT A
+// As lock_slip_planned at 1.55 Gbit/s, with NCO_INIT 4% fast on a nominal
+// channel for the +4% runs.
+class ag_test_va_lock_slip_planned extends ag_test_guarded_lock;
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
+    super.new("va_lock_slip_planned", c, a, x, s, 1'b1);
+  endfunction
+
+  virtual task run_planned_set();
+    // slips under PHASE_LOCK
+    run_planned(213024, 1550, 40000, 1623, 36947, 37, 1'b0, 1'b0);
+    run_planned(215352, 1550, -40000, 1578, 130729, 31, 1'b0, 1'b0);
+    // late lock
+    run_planned(210111, 1550, 40000, 862, 565252, 29, 1'b0, 1'b0);
+    run_planned(210023, 1550, -40000, 790, 7981, 42, 1'b1, 1'b0);
+  endtask
+endclass

@@ -140,7 +140,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep found none off centre in 600 lock runs and 311 relock runs, and one more variant A relock came too late to measure | `make test-model-targets`, and the model sweep outside CI (adaptation notes, Experiments) |
 | Bit offset after lock in the testbench, D = 3 without an alignment search, against the channel's own bits, LMS on from reset, from ±4% at random start points | every run | 8 of 8 in S at 1.6 Gbit/s (0.78% to 1.36% errors at D = 3) and 8 of 8 in A at 1.55 Gbit/s (0.76% to 1.24%) | `make test-lock_d3`, `test-va_lock_d3` |
-| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random and planned start points, with and without the first sync wiped out and with the extreme asymmetry | every run | No slip in any of the 54 runs. In time: 7 of 8 in `lock_slip_random`, 4 of 8 in `lock_guard`, 5 of 6 in `va_lock_slip_wiped`, 4 of 5 in `va_lock_guard`, 5 of 8 in `lock_slip_guard`, 6 of 6 in `va_lock_slip_guard`, 6 of 6 in `lock_time_guard` and 6 of 7 in `va_lock_time_guard` (known issues). On the rules before phase lock came from two settled score blocks, the planned runs of `lock_slip_guard` slipped 5 and 1 bits (seeds 111189 and 220067) and the planned runs of `lock_time_guard` and `va_lock_time_guard` locked at bits 8,221 to 10,342 | `make test-lock_slip_random`, `test-lock_guard`, `test-va_lock_slip_wiped`, `test-va_lock_guard`, `test-lock_slip_guard`, `test-va_lock_slip_guard`, `test-lock_time_guard`, `test-va_lock_time_guard` |
+| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random and planned start points, with and without the first sync wiped out and with the extreme asymmetry | every run | No slip in the 54 runs of the first eight tests named here. In time: 7 of 8 in `lock_slip_random`, 4 of 8 in `lock_guard`, 5 of 6 in `va_lock_slip_wiped`, 4 of 5 in `va_lock_guard`, 5 of 8 in `lock_slip_guard`, 6 of 6 in `va_lock_slip_guard`, 6 of 6 in `lock_time_guard` and 6 of 7 in `va_lock_time_guard` (known issues). On the rules before phase lock came from two settled score blocks, the planned runs of `lock_slip_guard` slipped 5 and 1 bits (seeds 111189 and 220067) and the planned runs of `lock_time_guard` and `va_lock_time_guard` locked at bits 8,221 to 10,342. The planned runs of `lock_slip_planned` and `va_lock_slip_planned`, model runs from fractional start points, fail as the model predicts: two runs of each slip under PHASE_LOCK and two lock late, and one random run of `lock_slip_planned` locks late (known issues) | `make test-lock_slip_random`, `test-lock_guard`, `test-va_lock_slip_wiped`, `test-va_lock_guard`, `test-lock_slip_guard`, `test-va_lock_slip_guard`, `test-lock_time_guard`, `test-va_lock_time_guard`, `test-lock_slip_planned`, `test-va_lock_slip_planned` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +595 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +705 ps; A +595 ps, in `ag_lvl`, with `ag_tr` at +757 ps; ACS loop +1,100 ps (S) and +1,097 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 146,971 in variant S (`ag_eq` 66,092, `ag_vit` 26,312, `ag_tr` 22,567, `ag_lvl` 13,737, `ag_regs` 13,606, `ag_cond` 4,176) and 152,507 in variant A (`ag_vit` 22,442, `ag_tr` 21,552, `ag_interp` 10,061). Only the RTL of `ag_tr` changed since the synthesis that gave 144,918 and 158,194 cells. We did not trace why the counts of `ag_vit` and `ag_interp` moved | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 22,723 cells, setup +337 and +1,431 ps, hold +54 and +37 ps, recovery +1,451 and +1,666 ps, removal +54 and +69 ps; `ag_tr_a` 21,847 cells, setup +338 and +1,427 ps, hold +55 and +35 ps, recovery +1,372 and +1,642 ps, removal +56 and +72 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. `ag_eq_fir` 27,795 cells, setup +843 and +1,418 ps, hold +64 and +55 ps, no flop with an asynchronous clear. Every net routed and no DRC violation in these 15 runs | `make pnr UNIT=<unit>` |
@@ -163,7 +163,7 @@ test prints it on a CHECK-FAIL line (test plan, Results and known issues).
 The test runner reads these lines. Such a test still fails the build on
 any other failure, and also when a listed check passes.
 
-- Release 1.0 is not declared, because lock within 8,000 channel bits is still missed in some runs of both variants. Phase lock is reported at the end of the second passing score block after the fine event, so a run that loses no frame locks by about bit 5,200, and each lost sync or rejected window costs a frame. Two such losses, or one in a run whose first sync comes late in the frame, make a run late. In `make lock-sweep` on the model the late runs are 8 of 300 random-start runs of variant S and 2 of 150 of variant A, and 1 of 90 in each variant with the extreme asymmetry. With the first sync after the enable wiped out, 57 of 150 runs of variant S (6 not locked at 16,000 bits) and 31 of 150 of variant A (1 not locked) are late. In many of these the first search window accepts a data pair in place of the lost sync, and the first tracking window, the two-frame window and a new search window pass before the fine event (design review R63). Dropping such a reference at its first tracking window cut the wiped late runs to 38 and 23 of 150, but with the second sync of the run wiped out it made 108 and 104 of 150 model runs late against 22 and 17, so it is not used. The other late runs lose frames to a tie or the margin, to a cross-window candidate one run off, or to a data pair taken as the first reference. No run of the sweep, no named model case and no testbench run slips under the reported phase lock. The testbench runs that miss the bound are listed below.
+- Release 1.0 is not declared, because lock within 8,000 channel bits is still missed in some runs of both variants, and a few runs slip bits under the reported phase lock. Phase lock is reported at the end of the second passing score block after the fine event, so a run that loses no frame locks by about bit 5,200, and each lost sync or rejected window costs a frame. Two such losses, or one in a run whose first sync comes late in the frame, make a run late. In `make lock-sweep` on the model the late runs are 8 of 300 random-start runs of variant S and 2 of 150 of variant A, and 1 of 90 in each variant with the extreme asymmetry. With the first sync after the enable wiped out, 57 of 150 runs of variant S (6 not locked at 16,000 bits) and 31 of 150 of variant A (1 not locked) are late. In many of these the first search window accepts a data pair in place of the lost sync, and the first tracking window, the two-frame window and a new search window pass before the fine event (design review R63). Dropping such a reference at its first tracking window cut the wiped late runs to 38 and 23 of 150, but with the second sync of the run wiped out it made 108 and 104 of 150 model runs late against 22 and 17, so it is not used. The other late runs lose frames to a tie or the margin, to a cross-window candidate one run off, or to a data pair taken as the first reference. No run of this sweep and no named model case slips under the reported phase lock. The sweep starts every run on a whole bit. From start points that also draw the part of a bit (a search outside CI with the testbench's integers), the model slips under the reported lock in 8 of 6,678 plain and 3 of 3,322 wiped runs of variant S at 0.8 Gbit/s and in 2 of 3,964 plain runs of variant A at 1.55 Gbit/s (none of 2,036 wiped), and both flags settle past bit 8,000 in 184 plain and 964 wiped runs of variant S and 58 plain and 516 wiped runs of variant A. `test-lock_slip_planned` and `test-va_lock_slip_planned` run such cases. The testbench runs that miss the bound or slip are listed below.
 - The variant A slip guard (`test-va_lock_slip_guard`) has no planned run and was not seen to fail on the rules before the settled score blocks. We found no variant A run that slips on those rules in about 1,600 random-start model runs, so the test cannot show the variant A slip that the settled blocks end, and it guards the present rules only.
 - `test-lock_1200` waives `lock_1200 seed=409 ppm=+40000 check=lock_time`, `lock_1200 seed=409 ppm=+40000 check=nolock_beats` and `lock_1200 seed=409 ppm=+40000 check=slip_watch`. Seed 409 at +4% first locks at bit 9,450. Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The late lock also fails the NOLOCK and slip-watch checks of that run.
 - `test-lock_1600` waives `lock_1600 seed=304 ppm=+40000 check=lock_time`, `lock_1600 seed=304 ppm=+40000 check=nolock_beats` and `lock_1600 seed=304 ppm=+40000 check=slip_watch`. Seed 304 at +4% first locks at bit 8,239. We did not trace its lost frame.
@@ -177,6 +177,8 @@ any other failure, and also when a listed check passes.
 - `test-va_lock_slip_wiped` waives `va_lock_slip_wiped-seed9002-start2368107697fs-minus4 check=lock-time`. With the first sync after the enable wiped out at 0.8 Gbit/s -4% (NCO_INIT 0x8000), seed 9002 locks at bit 9,537 without a slip.
 - `test-lock_slip_guard` waives `lock_slip_guard-seed111189-start1891826802fs-plus4 check=lock-time`, `lock_slip_guard-seed220067-start498264144fs-minus4 check=lock-time` and `lock_slip_guard-seed13103-start785709090fs-minus4 check=lock-time`. Seeds 111189 and 220067, which slipped 5 and 1 bits on the earlier rules, and seed 13103 lock at bits 11,404, 9,581 and 8,587 without a slip.
 - `test-va_lock_time_guard` waives `va_lock_time_guard-seed14901-start329542725fs-minus4 check=lock-time`. Seed 14901 locks at bit 9,160 without a slip. We did not trace its lost frame.
+- `test-lock_slip_planned` waives `lock_slip_planned-seed111824-start2361403779fs-minus4 check=slips`, `lock_slip_planned-seed120239-start576946004fs-minus4 check=slips`, `lock_slip_planned-seed120239-start576946004fs-minus4 check=d3-locked`, `lock_slip_planned-seed110093-start1325178661fs-minus4 check=lock-time`, `lock_slip_planned-seed110050-start1618668544fs-minus4 check=lock-time` and `lock_slip_planned-seed15102-start225763138fs-minus4 check=lock-time`. At 0.8 Gbit/s -4%, seed 111824 slips under PHASE_LOCK at bit 7,166 (7 slips), and seed 120239, with the first sync wiped out, slips under PHASE_LOCK at bit 7,373 (1 slip), so its beats without NOLOCK carry shifted bits from there on (54% errors at D = 3). Seed 110093 sets both flags at bit 9,898 from edge 0, seed 110050 (first sync wiped out) at bit 10,105, and the random run of seed 15102 (extreme asymmetry) at bit 9,278.
+- `test-va_lock_slip_planned` waives `va_lock_slip_planned-seed213024-start1047133250fs-plus4 check=lock-time`, `va_lock_slip_planned-seed213024-start1047133250fs-plus4 check=slips`, `va_lock_slip_planned-seed213024-start1047133250fs-plus4 check=d3-locked`, `va_lock_slip_planned-seed215352-start1060614583fs-minus4 check=slips`, `va_lock_slip_planned-seed210111-start556694034fs-plus4 check=lock-time` and `va_lock_slip_planned-seed210023-start530921951fs-minus4 check=lock-time`. At 1.55 Gbit/s, seed 213024 (+4% on NCO_INIT) slips under PHASE_LOCK at bit 7,186 (3 slips), carries shifted bits without NOLOCK (29% errors at D = 3) and sets both flags for good at bit 13,756 from edge 0. Seed 215352 (-4%) slips under PHASE_LOCK at bit 5,106 (8 slips). Seed 210111 (+4%) sets both flags at bit 10,285 from edge 0, and seed 210023 (-4%, first sync wiped out) at bit 10,144.
 - `test-model-targets` waives `dv/agmodel/tests/test_model_lock_cases.py::test_target_lock_cases_a[rate=1200-seed=5600-ppm=40000] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_case_s[lock_1200-seed409-plus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_sweep_edge_case_s[sweep_800-seed516-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30019-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed30110-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_800-seed33040-minus4-dropout] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_named_wiped_case_a[wiped_1550-seed37116-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_s[wiped_1200-seed127013-minus4] check=lock_time`, `dv/agmodel/tests/test_model_lock_cases.py::test_target_held_lock_case_s[lock_sweep_800-seed111189-plus4] check=lock_time`, `dv/agmodel/tests/test_model_timing.py::test_target_lock_within_8000_bits[1600-315--40000] check=lock_time` and `dv/agmodel/tests/test_model_variant_a.py::test_target_variant_a_lock_and_timing[1550000000-4803-40000] check=lock_time`. These are model twins of testbench runs that were late when they were found, wiped-sync cases of variant A and model sweep runs, and they lock between bits 8,002 and 11,633 without a slip.
 - Seed 1903 at +4% in `test-lock_after_blank` (enable at edge 52) does not lock before its blank at bit 12,000 and first locks after it, at bit 16,411, without a slip. The test bounds only the relock after the blank, so it passes.
 - Two rules of this release cost some runs time to lock. The margin in the one-frame tracking window before frequency lock (design review R36) rejects a true sync that leads its runner-up by less than the margin, and the loop then needs the two-frame window, about 2,100 to 2,600 bits later (seeds 1709 and 5604 above). Without the margin, seed 7108 of `test-lock_random_start_1600` locks late instead, because a pair one run off the sync then wins a one-frame window. The reference check of design review R56 rejects a true first sync that noise reads 10 or more eighths long, which costs a frame (model seed 526 at -4%).
