@@ -943,8 +943,10 @@ on a pair beside the sync turns through every phase, so its word errors
 average to zero and ``berr`` cannot see it. Its block score still passes
 SCORE_MIN about once in a few hundred blocks, so a single passing block
 can set phase lock over a slipping loop. With two blocks in a row no named
-model case of ``test-model-targets`` and no run of ``make lock-sweep``
-slips under the reported lock.
+model case of ``test-model-targets`` and no run of the integer-start sets
+of ``make lock-sweep`` slips under the reported lock. Runs from start
+points to the femtosecond still do, in variant S at 0.8 Gbit/s and in
+variant A at 1.55 Gbit/s (section "Sweep outside the test lists").
 
 Order within a word
 ~~~~~~~~~~~~~~~~~~~
@@ -1902,6 +1904,64 @@ lock is set.
      - 90
      - 1 (0)
      - 0
+
+The sets ``S-800-frac`` and ``A-1550-frac`` hold 3,000 runs each at one
+rate, 0.8 Gbit/s (S) or 1.55 Gbit/s (A), -4% or +4% at random. The
+channel starts at a point of its frame drawn to the femtosecond, and the
+runs mix plain channels (1,210), the first sync after the enable wiped out
+(1,010) and the extreme asymmetry of either sign (780).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Kind
+     - Runs
+     - Late
+     - Slipping
+   * - ``S-800-frac``
+     - plain
+     - 1,210
+     - 39
+     - 2 (channel seeds 3011 and 4591, 9 and 6 samples)
+   * - ``S-800-frac``
+     - first sync wiped
+     - 1,010
+     - 271
+     - 4 (channel seeds 2479, 2758, 2802 and 4749)
+   * - ``S-800-frac``
+     - extreme asymmetry
+     - 780
+     - 15
+     - 0
+   * - ``A-1550-frac``
+     - plain
+     - 1,210
+     - 20
+     - 1 (channel seed 2453, -4%)
+   * - ``A-1550-frac``
+     - first sync wiped
+     - 1,010
+     - 260
+     - 0
+   * - ``A-1550-frac``
+     - extreme asymmetry
+     - 780
+     - 7
+     - 0
+
+Three runs of ``S-800-frac`` and four of ``A-1550-frac`` never lock. The
+runs are chaotic in their start point: a start moved by a fraction of a
+bit changes whether a run slips, so the testbench replays a slipping run
+only from its own start in femtoseconds. In the slipping runs traced
+(``S-800-frac`` seed 4591, +4%, enable at edge 34) phase lock and the
+first good sync come as planned. Under the acquisition gains that stay on
+up to the second good sync, the phase then walks from the bit centre to
+within 0.05 bit of an edge over some 200 words, stays there, where the
+mean word error gives almost no restoring force, and slips. Neither the
+score blocks, which pass on that loop, nor the syncs, whose spans stay
+inside PHASE_TOL, report it. Both sets fail ``make lock-sweep`` (known
+issues of the README).
 
 A further draw of 1,950 runs on other start points gave 15 of 600 late
 in the random-start set of variant S and 5 of 600 in variant A, 84 of 300

@@ -111,8 +111,8 @@ class ag_test_lock_slip_planned extends ag_test_guarded_lock;
 endclass
 
 // KNOWN SLIPS AND LATE LOCKS, VARIANT A
-// As lock_slip_planned at 1.55 Gbit/s, with NCO_INIT 4% fast on a nominal
-// channel for the +4% runs.
+// As lock_slip_planned at 1.55 Gbit/s. The +4% runs start the NCO 4% slow
+// on a nominal channel.
 class ag_test_va_lock_slip_planned extends ag_test_guarded_lock;
   function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s);
     super.new("va_lock_slip_planned", c, a, x, s, 1'b1);

@@ -127,7 +127,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | The same at 0.8 Gbit/s | within 1.5x of the twin | 9.73e-3 against 9.56e-3 (1.02x), no slip in either | `make ber-a-800` |
 | Lock from -4% and +4% within 8,000 channel bits, counted from the channel's edge 0, at 20 dB, variant S | every run | 39 of 40 at 1.6 (seed 304 at +4% first locks at bit 8,239), 39 of 40 at 1.2 (seed 409 at +4% at bit 9,450) and 39 of 40 at 0.8 Gbit/s (seed 518 at +4% at bit 8,239), latest first locked beat of the runs in time at bit 7,827. No run slips a bit after its first locked beat | `make test-lock_1600`, `test-lock_1200`, `test-lock_800` |
 | The same, variant A | every run | 20 of 20 at 0.8, 1.2 and 1.55 Gbit/s, latest first locked beat at bit 7,331 | `make test-va_lock_800`, `test-va_lock_1200`, `test-va_lock_1550` |
-| The same in the bit-exact model from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits, no slip under the reported phase lock | every run | Variant S: 292 of 300 in time at 0.8, 1.2 and 1.6 Gbit/s, 89 of 90 with the extreme asymmetry. Variant A: 148 of 150 in time at 0.8, 1.2 and 1.55 Gbit/s, 89 of 90 with the extreme asymmetry. No run slips under the reported lock | `make lock-sweep` (outside CI) |
+| The same in the bit-exact model from random start points in the frame and enable edges 25 to 50, ±4%, 16,000 bits, no slip under the reported phase lock | every run | Variant S: 292 of 300 in time at 0.8, 1.2 and 1.6 Gbit/s, 89 of 90 with the extreme asymmetry. Variant A: 148 of 150 in time at 0.8, 1.2 and 1.55 Gbit/s, 89 of 90 with the extreme asymmetry. No run of these integer-start sets slips under the reported lock. From start points to the femtosecond at one rate (sets `S-800-frac` and `A-1550-frac`, 3,000 runs each, plain, first sync wiped and extreme asymmetry mixed): variant S at 0.8 Gbit/s 2,675 in time, 6 runs slip under the reported lock; variant A at 1.55 Gbit/s 2,713 in time, 1 run slips (known issues) | `make lock-sweep` (outside CI) |
 | The same with the first sync after the enable wiped out (30 bits at zero amplitude), model | every run | 57 of 150 late in variant S (6 not locked at 16,000 bits) and 31 of 150 in variant A (1 not locked), no slip under the reported lock (known issues) | `make lock-sweep` (outside CI) |
 | The same from random start points in the frame, 8T-8T data pairs next to the first syncs, 1.2 Gbit/s | every run | 19 of 20 (S, seed 1709 at +4% first locks at bit 8,450), 19 of 20 (A, seed 5604 at +4% at bit 8,077), no slip | `make test-lock_random_start`, `test-va_lock_random_start` |
 | The same from random start points with new channel seeds, 1.6 Gbit/s (S) and 1.55 Gbit/s (A) | every run | 20 of 20 (S), 20 of 20 (A) | `make test-lock_random_start_1600`, `test-va_lock_random_start_1550` |
@@ -163,8 +163,8 @@ test prints it on a CHECK-FAIL line (test plan, Results and known issues).
 The test runner reads these lines. Such a test still fails the build on
 any other failure, and also when a listed check passes.
 
-- Release 1.0 is not declared, because lock within 8,000 channel bits is still missed in some runs of both variants, and a few runs slip bits under the reported phase lock. Phase lock is reported at the end of the second passing score block after the fine event, so a run that loses no frame locks by about bit 5,200, and each lost sync or rejected window costs a frame. Two such losses, or one in a run whose first sync comes late in the frame, make a run late. In `make lock-sweep` on the model the late runs are 8 of 300 random-start runs of variant S and 2 of 150 of variant A, and 1 of 90 in each variant with the extreme asymmetry. With the first sync after the enable wiped out, 57 of 150 runs of variant S (6 not locked at 16,000 bits) and 31 of 150 of variant A (1 not locked) are late. In many of these the first search window accepts a data pair in place of the lost sync, and the first tracking window, the two-frame window and a new search window pass before the fine event (design review R63). Dropping such a reference at its first tracking window cut the wiped late runs to 38 and 23 of 150, but with the second sync of the run wiped out it made 108 and 104 of 150 model runs late against 22 and 17, so it is not used. The other late runs lose frames to a tie or the margin, to a cross-window candidate one run off, or to a data pair taken as the first reference. No run of this sweep and no named model case slips under the reported phase lock. The sweep starts every run on a whole bit. From start points that also draw the part of a bit (a search outside CI with the testbench's integers), the model slips under the reported lock in 8 of 6,678 plain and 3 of 3,322 wiped runs of variant S at 0.8 Gbit/s and in 2 of 3,964 plain runs of variant A at 1.55 Gbit/s (none of 2,036 wiped), and both flags settle past bit 8,000 in 184 plain and 964 wiped runs of variant S and 58 plain and 516 wiped runs of variant A. `test-lock_slip_planned` and `test-va_lock_slip_planned` run such cases. The testbench runs that miss the bound or slip are listed below.
-- The variant A slip guard (`test-va_lock_slip_guard`) has no planned run and was not seen to fail on the rules before the settled score blocks. We found no variant A run that slips on those rules in about 1,600 random-start model runs, so the test cannot show the variant A slip that the settled blocks end, and it guards the present rules only.
+- Release 1.0 is not declared, because lock within 8,000 channel bits is still missed in some runs of both variants, and a few runs slip bits under the reported phase lock. Phase lock is reported at the end of the second passing score block after the fine event, so a run that loses no frame locks by about bit 5,200, and each lost sync or rejected window costs a frame. Two such losses, or one in a run whose first sync comes late in the frame, make a run late. In `make lock-sweep` on the model the late runs are 8 of 300 random-start runs of variant S and 2 of 150 of variant A, and 1 of 90 in each variant with the extreme asymmetry. With the first sync after the enable wiped out, 57 of 150 runs of variant S (6 not locked at 16,000 bits) and 31 of 150 of variant A (1 not locked) are late. In many of these the first search window accepts a data pair in place of the lost sync, and the first tracking window, the two-frame window and a new search window pass before the fine event (design review R63). Dropping such a reference at its first tracking window cut the wiped late runs to 38 and 23 of 150, but with the second sync of the run wiped out it made 108 and 104 of 150 model runs late against 22 and 17, so it is not used. The other late runs lose frames to a tie or the margin, to a cross-window candidate one run off, or to a data pair taken as the first reference. No run of the integer-start sets of this sweep and no named model case slips under the reported phase lock. The sets `S-800-frac` and `A-1550-frac` of `make lock-sweep` start each run at a point of the frame drawn to the femtosecond, 3,000 runs each at one rate: in variant S at 0.8 Gbit/s 2 of 1,210 plain runs and 4 of 1,010 runs with the first sync wiped out slip under the reported phase lock, none of 780 with the extreme asymmetry, and 39, 271 and 15 of them are late; in variant A at 1.55 Gbit/s 1 of 1,210 plain runs slips, and 20, 260 and 7 are late (timing notes, Sweep outside the test lists). In the slipping runs traced, the phase walks to a bit edge under the acquisition gains that stay on from phase lock to the second good sync, and neither the score blocks nor the sync spans report it. `test-lock_slip_planned` and `test-va_lock_slip_planned` replay such runs in the testbench. The testbench runs that miss the bound or slip are listed below.
+- The variant A slip guard (`test-va_lock_slip_guard`) has no planned run of its own; it runs random start points only. The variant A runs that slip under the reported lock on the present rules are the planned runs of `test-va_lock_slip_planned`.
 - `test-lock_1200` waives `lock_1200 seed=409 ppm=+40000 check=lock_time`, `lock_1200 seed=409 ppm=+40000 check=nolock_beats` and `lock_1200 seed=409 ppm=+40000 check=slip_watch`. Seed 409 at +4% first locks at bit 9,450. Its first tracking window is won by the pair of the sync's second 9T run and the 8T run after it (74 + 65 against the sync's 62 + 74 eighths), so the first fine event measures -528 eighths where the channel gives -595 and two more events follow (design review R44). The late lock also fails the NOLOCK and slip-watch checks of that run.
 - `test-lock_1600` waives `lock_1600 seed=304 ppm=+40000 check=lock_time`, `lock_1600 seed=304 ppm=+40000 check=nolock_beats` and `lock_1600 seed=304 ppm=+40000 check=slip_watch`. Seed 304 at +4% first locks at bit 8,239. We did not trace its lost frame.
 - `test-lock_800` waives `lock_800 seed=518 ppm=+40000 check=lock_time`, `lock_800 seed=518 ppm=+40000 check=nolock_beats` and `lock_800 seed=518 ppm=+40000 check=slip_watch`. Seed 518 at +4% first locks at bit 8,239. We did not trace its lost frame.
