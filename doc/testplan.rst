@@ -244,6 +244,18 @@ Every run starts the design's registers from random values
        -4% from bit 1,709 at edge 28. In the model they locked at bits 8,104 to
        10,254 when phase lock waited for the sync after the score block,
        and at bits 5,054 to 7,108 on the present rules.
+   * - ``lock_settle_lock``
+     - The checks of ``lock_slip_guard`` on one planned run of a model
+       sweep, without random runs. Channel seed 736755 at 1.6 Gbit/s +4%
+       from bit 314 with CTRL.ENABLE at edge 38 and the first sync after
+       word 0 wiped out. The tracking window after its cross-window fine
+       event confirms with ``settle = 1`` in word 1,792 from the enable,
+       the word in which the second passing score block sets phase lock.
+       The test counts the words in which the sync timing probe of
+       ``ag_tr`` shows that coincidence and checks that there is exactly
+       one, at the word of the model (``settle-lock``). The checker
+       assertion ``ap_settle_window_places_only`` and the cover
+       ``cp_settle_close_sets_lock`` meet the coincidence in this run.
    * - ``slip``
      - 1.6 Gbit/s at 20 dB, 4 seeds, each with a channel frequency step of
        +1% and of -1% at bit 12,000 (a quarter frame later per seed). Both
@@ -672,6 +684,11 @@ and is searched within 8 bits, then followed in blocks of 256 bits within
        locked at bits 8,015 to 8,233 when phase lock waited for the sync
        after the score block, and at bits 5,175 to 7,023 on the present
        rules. The random runs are drawn at 0.8, 1.2 or 1.55 Gbit/s.
+   * - ``va_lock_settle_lock``
+     - As ``lock_settle_lock`` with NCO_INIT and channel samples as in
+       ``va_lock_guard``. The planned run is channel seed 812950 at 1.55
+       Gbit/s +4% (on NCO_INIT) from bit 341 at edge 33 with the first sync
+       wiped out, and the coincidence lies in word 1,792.
    * - ``va_slip``
      - As ``slip``, at 1.2 Gbit/s with NCO_INIT at the nominal step, and
        then one seed at 1.55 Gbit/s with a step of +1% and of -1% (1.5655

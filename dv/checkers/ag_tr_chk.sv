@@ -896,14 +896,20 @@ module ag_tr_chk #(
       sync_word && tr_search_close && cross_rule && (VARIANT == AG_VARIANT_A || cross_at > FRAME / 2)
       |=> tr_settle == tr_event_s4);
 
+  // plock keeps the value that the phase score of the same word left, which a
+  // block ending in the word of the close may have set.
   ap_settle_window_places_only :
   assert property (@(posedge clk) disable iff (!active)
       sync_word && tr_confirm && tr_settle |=>
       !tr_event_s4 && !tr_settle && tr_freq_lock && !tr_held && tr_score_lock == $past(
-      tr_score_lock
+      tr_plock_block
   ) && tr_time == TIME_W'($past(
       int'(tr_baged)
   ) - FRAME + 32));
+
+  cp_settle_close_sets_lock :
+  cover property (@(posedge clk) disable iff (!active)
+      sync_word && tr_confirm && tr_settle && tr_plock_block && !tr_score_lock);
 
   ap_settle_ends_at_close :
   assert property (@(posedge clk) disable iff (!active) sync_word && tr_track_close |=> !tr_settle);

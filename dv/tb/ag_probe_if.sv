@@ -7,4 +7,6 @@ interface ag_probe_if;
   logic         apb_req;  // ag_apb_bridge request to the core
   logic         regs_ack;  // core acknowledge of a performed access
   logic         regs_core_ready;
+  logic         tr_word;  // ag_tr takes a word with CTRL.ENABLE set
+  logic         tr_settle_lock;  // that word closes a settle window and its block sets phase lock
 endinterface

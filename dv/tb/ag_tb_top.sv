@@ -40,11 +40,16 @@ module ag_tb_top #(
   );
 
   // Synthesis keeps every unit as a module, so these ports also exist in the netlist.
-  assign probe_if.coef_live       = dut.u_eq.eq_coef_live;
-  assign probe_if.levels_live     = dut.u_lvl.lvl_levels;
-  assign probe_if.apb_req         = dut.u_apb_bridge.apb_req;
-  assign probe_if.regs_ack        = dut.u_apb_bridge.regs_ack;
+  assign probe_if.coef_live = dut.u_eq.eq_coef_live;
+  assign probe_if.levels_live = dut.u_lvl.lvl_levels;
+  assign probe_if.apb_req = dut.u_apb_bridge.apb_req;
+  assign probe_if.regs_ack = dut.u_apb_bridge.regs_ack;
   assign probe_if.regs_core_ready = dut.u_apb_bridge.regs_core_ready;
+
+  // Sync timing of ag_tr, read in RTL runs only
+  assign probe_if.tr_word = dut.u_tr.regs_enable && dut.u_tr.tr_valid_s3;
+  assign probe_if.tr_settle_lock = probe_if.tr_word && dut.u_tr.u_sync.tr_confirm &&
+      dut.u_tr.u_sync.tr_settle_q && dut.u_tr.u_sync.tr_plock_block && !dut.u_tr.tr_score_lock;
 `else
   // Front-end build: no device, the DCO word comes from the testbench.
   assign core_if.adc_en = 1'b0;
@@ -61,6 +66,8 @@ module ag_tb_top #(
   assign probe_if.apb_req = 1'b0;
   assign probe_if.regs_ack = 1'b0;
   assign probe_if.regs_core_ready = 1'b0;
+  assign probe_if.tr_word = 1'b0;
+  assign probe_if.tr_settle_lock = 1'b0;
 `endif
 
   // TEST

@@ -417,6 +417,7 @@ class ag_test_select_lock;
     ag_test_lock_guard guard;
     ag_test_lock_slip_guard slip_guard;
     ag_test_lock_time_guard time_guard;
+    ag_test_lock_settle_lock settle_lock;
     case (name)
       "lock_random_start": begin
         random_start = new(c, a, x, seed);
@@ -497,6 +498,14 @@ class ag_test_select_lock;
       "va_lock_time_guard": begin
         time_guard = new(c, a, x, seed, name, 1'b1);
         return time_guard;
+      end
+      "lock_settle_lock": begin
+        settle_lock = new(c, a, x, seed);
+        return settle_lock;
+      end
+      "va_lock_settle_lock": begin
+        settle_lock = new(c, a, x, seed, name, 1'b1);
+        return settle_lock;
       end
       default: return null;
     endcase

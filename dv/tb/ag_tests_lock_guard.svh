@@ -90,3 +90,58 @@ class ag_test_lock_time_guard extends ag_test_guarded_lock;
     end
   endtask
 endclass
+
+// SETTLE CLOSE IN THE WORD THAT SETS PHASE LOCK
+// Sweep runs with the first sync wiped out, in which the tracking window
+// after a cross-window fine event confirms with settle set in the word
+// whose score block sets phase lock. Each run must show that coincidence
+// at the sync timing probe, in the word of the model, besides the checks
+// of every guarded run.
+class ag_test_lock_settle_lock extends ag_test_guarded_lock;
+  longint settle_words[$];  // words from the enable at the probe
+
+  function new(virtual ag_core_if c, virtual ag_apb_if a, virtual ag_axis_if x, int unsigned s,
+               string test_name = "lock_settle_lock", bit variant_a = 1'b0);
+    super.new(test_name, c, a, x, s, variant_a);
+    random_plain = 0;
+    random_wiped = 0;
+    random_asym  = 0;
+  endfunction
+
+  virtual task run_planned_set();
+    if (want_variant_a) run_settle(812950, 1550, 40000, 341, 33, 1792);
+    else run_settle(736755, 1600, 40000, 314, 38, 1792);
+  endtask
+
+  // The probe is read at the falling edge, clear of the register updates.
+  task automatic run_settle(int unsigned channel_seed, int rate_mbps, int offset_ppm, int start_bit,
+                            int enable, longint word);
+    bit watching;
+    bit failed_before;
+    longint words;
+    string found;
+    settle_words.delete();
+    watching = 1'b1;
+    words = 0;
+    fork
+      while (watching) begin
+        @(negedge env.core_vif.clk);
+        if (ag_probe::vif.tr_settle_lock) settle_words.push_back(words);
+        if (ag_probe::vif.tr_word) words++;
+      end
+    join_none
+    run_planned(channel_seed, rate_mbps, offset_ppm, start_bit, 0, enable, 1'b1, 1'b0);
+    watching = 1'b0;
+
+    failed_before = run_failed;
+    found = "";
+    foreach (settle_words[i]) found = {found, $sformatf(" %0d", settle_words[i])};
+    $display("INFO %s: settle closes in a word that sets phase lock at words%s, model word %0d",
+             run_name, found, word);
+    check_run(
+        settle_words.size() == 1 && settle_words[0] == word, "settle-lock", $sformatf(
+        "settle closes that set phase lock at words%s, the model has one at word %0d", found, word
+        ));
+    if (run_failed && !failed_before) failed_runs++;
+  endtask
+endclass

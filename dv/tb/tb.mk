@@ -46,6 +46,7 @@ TB_RUN_ARGS := +ROOT=$(CURDIR) +verilator+rand+reset+2 +verilator+seed+7
 TB_TESTS := fe_equal e2e_directed e2e_random lock_1600 lock_1200 lock_800 lock_lost_sync slip \
 	lock_random_start lock_random_start_1600 lock_asym lock_after_blank lock_cross_window \
 	lock_cross_runner lock_d3 lock_slip_random lock_guard lock_slip_guard lock_time_guard \
+	lock_settle_lock \
 	timing_rms latency backpressure commit blank asym reset apb_errors apb_reset_race regmap \
 	adapt_asym adapt_commit adapt_restart target_saturation \
 	status_counters status_snapshot status_quality status_reset \
@@ -56,7 +57,8 @@ TB_VA_TESTS := va_fe_equal va_dco_hold va_e2e_800 va_e2e_1200 va_e2e_1550 va_lan
 	va_lock_1550 va_lock_lost_sync va_slip va_timing_rms va_blank va_commit va_reset \
 	va_status_counters va_status_snapshot va_status_quality va_status_reset cov_va_slow \
 	va_lock_random_start va_lock_random_start_1550 va_lock_asym va_lock_after_blank \
-	va_lock_d3 va_lock_slip_wiped va_lock_guard va_lock_slip_guard va_lock_time_guard va_regmap
+	va_lock_d3 va_lock_slip_wiped va_lock_guard va_lock_slip_guard va_lock_time_guard \
+	va_lock_settle_lock va_regmap
 
 .PHONY: tb-build tb-a-build tb-fe-build tb-lint test-top test-top-a ber ber-fixed ber-a \
 	$(addprefix test-,$(TB_TESTS) $(TB_VA_TESTS))
@@ -125,6 +127,7 @@ TB_SEED_lock_slip_random := 127
 TB_SEED_lock_guard := 113
 TB_SEED_lock_slip_guard := 131
 TB_SEED_lock_time_guard := 139
+TB_SEED_lock_settle_lock := 151
 TB_SEED_adapt_asym := 21
 TB_SEED_adapt_commit := 22
 TB_SEED_adapt_restart := 23
@@ -167,6 +170,7 @@ TB_SEED_va_lock_slip_wiped := 90
 TB_SEED_va_lock_guard := 97
 TB_SEED_va_lock_slip_guard := 137
 TB_SEED_va_lock_time_guard := 149
+TB_SEED_va_lock_settle_lock := 157
 TB_SEED_va_regmap := 65
 
 TB_JOBS ?= 2

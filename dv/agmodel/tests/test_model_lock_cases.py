@@ -585,3 +585,81 @@ def test_plan_of_the_cases():
     assert all(25 <= case["enable"] <= 50 for case in RANDOM_SLIP_S)
     assert bench_start_point(1550, 40000) == (0, 17590) and bench_start_point(1200, -40000) == (-40000, 21845)
     assert len(wiped_cases()) == WIPED_RUNS and wiped_cases()[19]["start_bit"] == 970
+
+
+# SETTLE CLOSE IN THE WORD THAT SETS PHASE LOCK
+# The testbench runs lock_settle_lock and va_lock_settle_lock, planned with
+# the first sync wiped as the testbench places the blank. In the word
+# given, the phase score sets plock and the tracking window after a
+# cross-window fine event confirms its sync with settle set.
+SYNC_MARGIN = 16  # a sync this close after word 0 may be unseen
+WIPE_LEAD = 6
+WIPE_BITS = 30
+
+
+def settle_lock_case(name, variant, rate, seed, ppm, start, enable, word):
+    if variant == "A":
+        channel_ppm, _ = bench_start_point(rate, ppm)
+        sample_fs = 625000
+    else:
+        channel_ppm = ppm
+        sample_fs = int(fe.dco_period_fs(dco_code(rate)))
+    period = ch.bit_period_fs(rate * 1_000_000, channel_ppm)
+    first = (4 * (enable - 1) * sample_fs + start * period) // period
+    sync = (first + SYNC_MARGIN + FRAME_BITS - 1) // FRAME_BITS * FRAME_BITS
+    return _named(name, rate, seed, ppm, enable, start_bit=start, bits=WIPED_BITS, testbench_nco=True,
+                  defects=[ch.blank_burst(sync - WIPE_LEAD, WIPE_BITS)], variant=variant, word=word)
+
+
+SETTLE_LOCK = [
+    settle_lock_case("lock_settle_lock-seed736755-plus4", "S", 1600, 736755, 40000, 314, 38, 1792),
+    settle_lock_case("va_lock_settle_lock-seed812950-plus4", "A", 1550, 812950, 40000, 341, 33, 1792),
+]
+
+
+def _watch_settle_lock(monkeypatch):
+    """Words in which the phase score sets plock and the sync timing
+    confirms a tracking window with settle set, counted from word 0."""
+    found = []
+    reset, step = TimingLoop.reset, TimingLoop.step
+    phase_score, close = TimingLoop._phase_score, TimingLoop._close
+
+    def watched_reset(loop):
+        reset(loop)
+        loop.watched_word = -1
+
+    def watched_step(loop, *args, **kwargs):
+        loop.watched_word += 1
+        loop.watched_rise = False
+        return step(loop, *args, **kwargs)
+
+    def watched_score(loop, *args):
+        before = loop.plock
+        phase_score(loop, *args)
+        loop.watched_rise = bool(not before and loop.plock)
+
+    def watched_close(loop, t, flock_before, plock_now):
+        window = loop.window
+        winner = window.accepted(loop._track_margin(flock_before), flock_before)
+        dev = loop._track_dev(window.best, t - window.dist)
+        confirm = winner and abs(dev) <= loop.fields["total_tol"]
+        if loop.settle and confirm and loop.watched_rise:
+            found.append(loop.watched_word)
+        return close(loop, t, flock_before, plock_now)
+
+    monkeypatch.setattr(TimingLoop, "reset", watched_reset)
+    monkeypatch.setattr(TimingLoop, "step", watched_step)
+    monkeypatch.setattr(TimingLoop, "_phase_score", watched_score)
+    monkeypatch.setattr(TimingLoop, "_close", watched_close)
+    return found
+
+
+@pytest.mark.target
+@pytest.mark.parametrize("case", SETTLE_LOCK, ids=lambda case: case["name"])
+def test_target_settle_close_sets_lock(case, monkeypatch):
+    found = _watch_settle_lock(monkeypatch)
+    trace = lock_trace_a if case["variant"] == "A" else lock_trace_s
+    lock, position = trace(case)
+    check("settle_lock", found == [case["word"]], "settle closes that set plock in words %s, "
+          "planned word %d" % (found, case["word"]))
+    _check_reported(lock, position, case)

@@ -140,7 +140,7 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Sample-to-bit latency, variant S | fixed on every run | 26 core cycles on every beat, across runs, restarts and backpressure | `make test-latency` |
 | Bit offset after lock, D = 3 without an alignment search, bit-exact model from reset coefficients, random start points | every run | 32 of 32 lock runs from ±4% (S at 1.6, A at 1.55 Gbit/s) and 12 of 12 relock runs after a ±1% rate step. A model sweep found none off centre in 600 lock runs and 311 relock runs, and one more variant A relock came too late to measure | `make test-model-targets`, and the model sweep outside CI (adaptation notes, Experiments) |
 | Bit offset after lock in the testbench, D = 3 without an alignment search, against the channel's own bits, LMS on from reset, from ±4% at random start points | every run | 8 of 8 in S at 1.6 Gbit/s (0.78% to 1.36% errors at D = 3) and 8 of 8 in A at 1.55 Gbit/s (0.76% to 1.24%) | `make test-lock_d3`, `test-va_lock_d3` |
-| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random and planned start points, with and without the first sync wiped out and with the extreme asymmetry | every run | No slip in any of the 54 runs. In time: 7 of 8 in `lock_slip_random`, 4 of 8 in `lock_guard`, 5 of 6 in `va_lock_slip_wiped`, 4 of 5 in `va_lock_guard`, 5 of 8 in `lock_slip_guard`, 6 of 6 in `va_lock_slip_guard`, 6 of 6 in `lock_time_guard` and 6 of 7 in `va_lock_time_guard` (known issues). On the rules before phase lock came from two settled score blocks, the planned runs of `lock_slip_guard` slipped 5 and 1 bits (seeds 111189 and 220067) and the planned runs of `lock_time_guard` and `va_lock_time_guard` locked at bits 8,221 to 10,342 | `make test-lock_slip_random`, `test-lock_guard`, `test-va_lock_slip_wiped`, `test-va_lock_guard`, `test-lock_slip_guard`, `test-va_lock_slip_guard`, `test-lock_time_guard`, `test-va_lock_time_guard` |
+| No slip under PHASE_LOCK and lock within 8,000 bits, testbench, random and planned start points, with and without the first sync wiped out and with the extreme asymmetry | every run | No slip in any of the 56 runs. In time: 7 of 8 in `lock_slip_random`, 4 of 8 in `lock_guard`, 5 of 6 in `va_lock_slip_wiped`, 4 of 5 in `va_lock_guard`, 5 of 8 in `lock_slip_guard`, 6 of 6 in `va_lock_slip_guard`, 6 of 6 in `lock_time_guard` and 6 of 7 in `va_lock_time_guard` (known issues), 1 of 1 in `lock_settle_lock` and 1 of 1 in `va_lock_settle_lock`. On the rules before phase lock came from two settled score blocks, the planned runs of `lock_slip_guard` slipped 5 and 1 bits (seeds 111189 and 220067) and the planned runs of `lock_time_guard` and `va_lock_time_guard` locked at bits 8,221 to 10,342. The planned runs of `lock_settle_lock` and `va_lock_settle_lock` confirm a settle window in the word whose score block sets phase lock, at word 1,792 in the RTL as in the model, and lock at bits 7,716 and 7,664 without a slip | `make test-lock_slip_random`, `test-lock_guard`, `test-va_lock_slip_wiped`, `test-va_lock_guard`, `test-lock_slip_guard`, `test-va_lock_slip_guard`, `test-lock_time_guard`, `test-va_lock_time_guard`, `test-lock_settle_lock`, `test-va_lock_settle_lock` |
 | Worst setup slack at 2.35 ns, slow corner | no negative slack | S +595 ps, in the level adaptation of `ag_lvl`, with `ag_tr` at +705 ps; A +595 ps, in `ag_lvl`, with `ag_tr` at +757 ps; ACS loop +1,100 ps (S) and +1,097 ps (A) | `make synth`, `make synth-a` |
 | Cells | none set | 146,971 in variant S (`ag_eq` 66,092, `ag_vit` 26,312, `ag_tr` 22,567, `ag_lvl` 13,737, `ag_regs` 13,606, `ag_cond` 4,176) and 152,507 in variant A (`ag_vit` 22,442, `ag_tr` 21,552, `ag_interp` 10,061). Only the RTL of `ag_tr` changed since the synthesis that gave 144,918 and 158,194 cells. We did not trace why the counts of `ag_vit` and `ag_interp` moved | `make synth`, `make synth-a` |
 | Layout per unit at 2.35 ns (core) and 10 ns (APB), corners WC and BC, reset release timed | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | On the present RTL (WC, then BC): `ag_cond` 4,292 cells, setup +826 and +1,340 ps, hold +30 and +32 ps, recovery +1,451 and +1,690 ps, removal +42 and +83 ps; `ag_out` 199 cells, setup +1,207 and +1,325 ps, hold +62 and +42 ps, recovery +1,892 and +1,891 ps, removal +62 and +89 ps; `ag_out_a` 598 cells, setup +1,196 and +1,314 ps, hold +44 and +38 ps, recovery +1,811 and +1,858 ps, removal +44 and +82 ps; `ag_apb_bridge` 546 cells, setup +7,724 and +7,872 ps, hold +67 and +31 ps, recovery +7,855 and +7,946 ps, removal +424 and +462 ps; `ag_interp` 9,795 cells, setup +302 and +1,171 ps, hold +40 and +28 ps, recovery +1,667 and +1,788 ps, removal +46 and +71 ps; `ag_lvl` 14,666 cells, setup +270 and +1,394 ps, hold +40 and +27 ps, recovery +1,476 and +1,687 ps, removal +43 and +60 ps; `ag_regs` 15,908 cells, setup +884 and +1,503 ps, hold +48 and +29 ps, recovery +1,317 and +1,619 ps, removal +57 and +74 ps; `ag_regs_a` 15,964 cells, setup +907 and +1,449 ps, hold +47 and +31 ps, recovery +1,318 and +1,595 ps, removal +59 and +71 ps; `ag_eq_line` 7,250 cells, setup +916 and +1,182 ps, hold +38 and +38 ps, recovery +1,891 and +1,899 ps, removal +42 and +69 ps; `ag_eq_grad` 17,747 cells, setup +532 and +1,280 ps, hold +71 and +36 ps, recovery +1,871 and +1,892 ps, removal +91 and +87 ps; `ag_eq_lms` 14,155 cells, setup +312 and +886 ps, hold +46 and +35 ps, recovery +1,619 and +1,751 ps, removal +62 and +74 ps; `ag_tr` 22,723 cells, setup +337 and +1,431 ps, hold +54 and +37 ps, recovery +1,451 and +1,666 ps, removal +54 and +69 ps; `ag_tr_a` 21,847 cells, setup +338 and +1,427 ps, hold +55 and +35 ps, recovery +1,372 and +1,642 ps, removal +56 and +72 ps; `ag_vit` 23,648 cells, setup +703 and +1,570 ps, hold +62 and +30 ps, recovery +1,869 and +1,889 ps, removal +62 and +67 ps. `ag_eq_fir` 27,795 cells, setup +843 and +1,418 ps, hold +64 and +55 ps, no flop with an asynchronous clear. Every net routed and no DRC violation in these 15 runs | `make pnr UNIT=<unit>` |
