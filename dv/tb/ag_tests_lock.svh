@@ -419,6 +419,7 @@ class ag_test_select_lock;
     ag_test_lock_time_guard time_guard;
     ag_test_lock_slip_planned slip_planned;
     ag_test_va_lock_slip_planned va_slip_planned;
+    ag_test_lock_settle_lock settle_lock;
     case (name)
       "lock_random_start": begin
         random_start = new(c, a, x, seed);
@@ -507,6 +508,14 @@ class ag_test_select_lock;
       "va_lock_slip_planned": begin
         va_slip_planned = new(c, a, x, seed);
         return va_slip_planned;
+      end
+      "lock_settle_lock": begin
+        settle_lock = new(c, a, x, seed);
+        return settle_lock;
+      end
+      "va_lock_settle_lock": begin
+        settle_lock = new(c, a, x, seed, name, 1'b1);
+        return settle_lock;
       end
       default: return null;
     endcase
