@@ -24,7 +24,8 @@ from the first sync that held the reference, and the review of that
 change, from the requirements, the plan and the change alone, gave R57 to
 R60. The slips under the reported lock and the late locks left after that
 were traced in random runs of both variants, which gave R61 to R63, and
-phase lock is now reported from two settled score blocks.
+phase lock is now reported from two settled score blocks. Runs from start
+points drawn to the femtosecond gave R64 and R65.
 Each row gives the failing case, its severity, the
 fix now in the specification and the test or run that covers it. A covering
 test is named only once it exists, and the results in the README say which
@@ -877,3 +878,31 @@ of them pass.
        so it was not taken (timing notes, Sweep outside the test lists).
      - ``test-lock_guard``, ``test-va_lock_guard``,
        ``test-va_lock_slip_wiped``, ``make lock-sweep``
+   * - R64
+     - Both variants. The bound timing checker required ``plock`` after a
+       tracking window closed with ``settle = 1`` to equal its value
+       before that word. The phase score of a word may set ``plock``
+       before the sync timing of the same word (timing notes, Order
+       within a word), and the settle close keeps that value, so a run
+       whose second passing block ends in the word of the settle close
+       stopped the simulation on a legal run.
+     - medium
+     - ``ap_settle_window_places_only`` compares the score lock after the
+       close with the phase lock that the phase score of the same word
+       left. The RTL was right and is unchanged.
+     - ``test-lock_settle_lock``, ``test-va_lock_settle_lock``,
+       ``cp_settle_close_sets_lock``
+   * - R65
+     - Both variants, start points to the femtosecond. Variant S at 0.8
+       Gbit/s (``make lock-sweep`` set ``S-800-frac``, seed 4591, +4%,
+       enable at edge 34): phase lock and the first good sync come as
+       planned, and under the acquisition gains, which stay on up to the
+       second good sync, the phase walks from the bit centre to a bit edge
+       over some 200 words, stays there and slips. The score blocks pass
+       on that loop and the sync spans stay inside PHASE_TOL, so the
+       reported lock stays set. 6 of 3,000 runs of ``S-800-frac`` and 1 of
+       3,000 of ``A-1550-frac`` slip so.
+     - high
+     - Open (Agapanthus-PRML, Known issues).
+     - ``test-lock_slip_planned``, ``test-va_lock_slip_planned``, ``make
+       lock-sweep``
