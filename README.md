@@ -152,8 +152,8 @@ no wire load. The layout figures are per unit, from `make pnr`.
 | Interpolator no-drop, no-duplicate proof | proved | k-induction of depth 8 at 3 and 14 fraction bits, cover task reached | `make formal-interp` |
 | Status collisions of the register file | one stated outcome each | TAKE while BUSY, disable while BUSY and the access spacing proved by k-induction of depth 24, cover traces reach each collision | `make formal-regs` |
 | Mutants (45 rows in the table, M45 to M47 written by hand and not drawn, M03 out of it because it did not build and M10 because its line is gone) | every row killed or proved equivalent, at most two waived | 35 killed by the test they name, 5 proved equivalent by eqy (M02, M16, M22, M23, M36), 4 by SymbiYosys miters (M32, M38, M42, M43) and 1 waived (M24). M33 is killed by `adapt_restart`, which runs past the reported phase lock | `make mutants` |
-| Wall time of `make lint test elab` | about 10 minutes | 293 s on 8 cores from a clean clone with an empty HOME, nothing else running | `.ci/run` |
-| Wall time of the whole CI run | about 30 minutes | 936 s in the same run, every step passing, the 13 listed tests failing only on their waived checks, 45 of 45 mutant rows passing | `.ci/run` |
+| Wall time of `make lint test elab` | about 10 minutes | 278 s on 8 cores from a clean clone with an empty HOME, nothing else running | `.ci/run` |
+| Wall time of the whole CI run | about 30 minutes | 859 s in the same run, every step passing, the 15 listed tests failing only on their waived checks, 45 of 45 mutant rows passing | `.ci/run` |
 
 ## Known issues
 
